@@ -6,7 +6,12 @@ TOP ?= mrl_top
 TOP_LIST ?= rtl/mrl_top.f
 VERILATOR ?= verilator
 MUTANT_UNITS ?= corr fe fft loop ffe acq time csr
-VERILATOR_SIM_FLAGS = --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1"
+BUILD_JOBS ?= $(shell nproc)
+
+# Keep one C++ file per Verilator output file, because grouped files change as a whole when one
+# module changes and then miss the compiler cache.
+VERILATOR_JOBS = -j $(BUILD_JOBS) --output-groups 0
+VERILATOR_SIM_FLAGS = --binary --timing --assert $(VERILATOR_JOBS) -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1"
 
 BENCH_FILES := $(sort $(wildcard dv/*/bench.mk))
 BENCHES := $(patsubst dv/%/bench.mk,%,$(BENCH_FILES))

@@ -22,6 +22,13 @@ SHARES = {"corr": 6, "loop": 5, "acq": 5, "fft": 3, "fe": 3, "time": 3, "csr": 3
 BENCH = {"corr": "corr", "loop": "loop", "acq": "acq", "fft": "fft",
          "fe": "top", "time": "top", "csr": "top", "ffe": "ffe"}
 
+# Make variable that picks a bench's tests
+TEST_LIST = {"top": "TOP_TESTS", "e2e": "E2E_TESTS", "acq": "ACQ_TESTS", "ffe": "FFE_TESTS",
+             "loop": "LOOP_TESTS"}
+
+# Rough seconds of one row on two cores, to start the longest rows first
+ROW_SECONDS = {"e2e": 400, "acq": 300, "top": 200, "ffe": 150, "loop": 150, "corr": 120, "fft": 100}
+
 # Operators in a fixed order: old text, new text
 OPERATORS = [
     (" == ", " != "), (" != ", " == "), (" && ", " || "), (" || ", " && "),
@@ -181,7 +188,15 @@ def apply_fault(copy, row):
     return False
 
 
-def run_one(build, tracked, row):
+def narrowed_tests(test):
+    """Make variables that limit a bench to the one test a row names, if it names one."""
+    bench, _, name = test.partition(".")
+    if bench not in TEST_LIST or not name or "*" in name:
+        return []
+    return [f"{TEST_LIST[bench]}={name}"]
+
+
+def run_one(build, tracked, row, build_jobs):
     """Apply one fault to a fresh copy and run its bench; return killed, survived or error."""
     lines = []
     copy = os.path.join(build, "m" + row["id"])
@@ -195,14 +210,17 @@ def run_one(build, tracked, row):
         return "error", [f"mutant {row['id']}: ERROR, the drawn line of {row['file']} is gone"]
     bench = row["test"].split(".", 1)[0]
     lines.append(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['new']}', ran test-{bench}")
+    command = ["make", "--no-print-directory", f"test-{bench}", f"BUILD_JOBS={build_jobs}"]
+    command += narrowed_tests(row["test"])
+    lines[-1] += f" {' '.join(command[3:])}"
     environment = dict(os.environ)
     if shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
-        environment["CCACHE_DIR"] = os.path.join(build, "ccache")
-        environment["CCACHE_BASEDIR"] = build
+        environment.setdefault("CCACHE_DIR", os.path.join(os.getcwd(), "build", "ccache"))
+        environment.setdefault("CCACHE_BASEDIR", os.getcwd())
     pattern = re.compile("^" + re.escape(row["test"]).replace(r"\*", ".*") + "$")
     known = known_failures()
-    process = subprocess.Popen(["make", "--no-print-directory", f"test-{bench}"], cwd=copy,
+    process = subprocess.Popen(command, cwd=copy,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                env=environment, start_new_session=True)
     timer = threading.Timer(WALL_LIMIT_SECONDS, os.killpg, (process.pid, signal.SIGKILL))
@@ -257,10 +275,19 @@ def run(build, units, only, jobs):
         sys.exit("mutants: FAILED, no rows to run")
     os.makedirs(build, exist_ok=True)
     tracked = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
-    print(f"mutants: running {len(rows)} faults of {' '.join(units)}, {jobs} at a time", flush=True)
+
+    # Start the longest rows first
+    rows.sort(key=lambda row: -ROW_SECONDS.get(row["test"].split(".", 1)[0], 0))
+
+    # Share the cores between rows
+    cores = len(os.sched_getaffinity(0))
+    jobs = jobs or min(cores, 4)
+    build_jobs = max(1, cores // jobs)
+    print(f"mutants: running {len(rows)} faults of {' '.join(units)}, {jobs} at a time "
+          f"with {build_jobs} build jobs each", flush=True)
     outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_one, build, tracked, row): row["id"] for row in rows}
+        futures = {pool.submit(run_one, build, tracked, row, build_jobs): row["id"] for row in rows}
         for future in concurrent.futures.as_completed(futures):
             try:
                 outcome, lines = future.result()
@@ -296,7 +323,7 @@ def main():
     running.add_argument("--build", default="build/mutants")
     running.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
     running.add_argument("--only", nargs="*", default=[])
-    running.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    running.add_argument("--jobs", type=int, default=0)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.count, args.kind)

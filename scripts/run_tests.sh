@@ -3,19 +3,30 @@
 set -u
 mkdir -p build/logs
 known_list=doc/known_issues.rst
-jobs_max=${TEST_JOBS:-$(( ($(nproc) + 2) / 3 ))}
+cores=$(nproc)
+jobs_max=${TEST_JOBS:-$(( cores <= 2 ? cores : (cores + 2) / 3 ))}
+build_jobs=${BUILD_JOBS:-$(( cores / jobs_max > 0 ? cores / jobs_max : 1 ))}
 passed=0
 failed=0
 known=0
 failed_names=()
 
-# Start each bench in the background, TEST_JOBS at a time
-echo "test: running $* with $jobs_max benches at a time"
-declare -A pid_of
+# Start the longest benches first
+longest_first=()
+for bench in e2e acq top ffe loop corr fft; do
+  [[ " $* " == *" $bench "* ]] && longest_first+=("$bench")
+done
 for bench in "$@"; do
+  [[ " ${longest_first[*]} " == *" $bench "* ]] || longest_first+=("$bench")
+done
+
+# Start each bench in the background, TEST_JOBS at a time
+echo "test: running ${longest_first[*]} with $jobs_max benches at a time and $build_jobs build jobs each"
+declare -A pid_of
+for bench in "${longest_first[@]}"; do
   (
     start=$(date +%s)
-    make --no-print-directory "test-$bench" >"build/logs/$bench.log" 2>&1
+    make --no-print-directory "test-$bench" BUILD_JOBS="$build_jobs" >"build/logs/$bench.log" 2>&1
     status=$?
     echo "$status $(( $(date +%s) - start ))" >"build/logs/$bench.status"
   ) &

@@ -1,7 +1,7 @@
 # Acquisition unit bench
 
 ACQ_BUILD := build/acq
-ACQ_SIM_FLAGS ?= --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1"
+ACQ_SIM_FLAGS ?= --binary --timing --assert $(VERILATOR_JOBS) -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1"
 ACQ_BENCH_FILES := dv/common/mrl_signal_pkg.sv dv/acq/acq_model_pkg.sv dv/acq/acq_scene_pkg.sv \
   dv/acq/acq_tb.sv
 ACQ_SEED ?= 1

@@ -10,7 +10,7 @@ FFE_BENCH_FILES := dv/ffe/ffe_if.sv dv/ffe/ffe_bench_pkg.sv dv/ffe/ffe_tb.sv
 
 build-ffe:
 	@mkdir -p $(FFE_BUILD)
-	verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1" $(COVERAGE_FLAGS) \
+	verilator --binary --timing --assert $(VERILATOR_JOBS) -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1" $(COVERAGE_FLAGS) \
 	  --top-module ffe_tb -Mdir $(FFE_BUILD)/obj -Idv/ffe \
 	  -f rtl/ffe/mrl_ffe.f $(FFE_BENCH_FILES) >$(FFE_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(FFE_BUILD)/build.log; echo "FAIL ffe.build: Verilator build failed"; exit 1; }

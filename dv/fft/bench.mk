@@ -2,7 +2,7 @@
 # COVERAGE_FLAGS and COVERAGE_DIR stay empty except under scripts/coverage.sh
 
 FFT_BUILD := build/fft
-FFT_SIM_FLAGS ?= --binary --timing --assert --x-initial unique -j 0 -Wno-fatal -Wno-lint -Wno-style \
+FFT_SIM_FLAGS ?= --binary --timing --assert --x-initial unique $(VERILATOR_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   -CFLAGS "-O1"
 FFT_BENCH_FILES := dv/fft/fft_bench_pkg.sv dv/fft/fft_harness.sv dv/fft/tb_fft.sv
 

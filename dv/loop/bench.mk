@@ -11,7 +11,7 @@ LOOP_BENCH_FILES := dv/loop/loop_if.sv dv/loop/loop_bench_pkg.sv \
 
 build-loop:
 	@mkdir -p $(LOOP_BUILD)
-	verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1" $(COVERAGE_FLAGS) \
+	verilator --binary --timing --assert $(VERILATOR_JOBS) -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1" $(COVERAGE_FLAGS) \
 	  --top-module loop_tb -Mdir $(LOOP_BUILD)/obj -Idv/loop \
 	  -f rtl/loop/mrl_loop.f $(LOOP_BENCH_FILES) >$(LOOP_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(LOOP_BUILD)/build.log; echo "FAIL loop.build: Verilator build failed"; exit 1; }
