@@ -15,6 +15,10 @@ You can also call the script directly with another output folder. ``COVERAGE_JOB
 benches run at once (2 by default). The run took 576 s with two benches at a time on an 8-core
 machine that was shared with other builds.
 
+CI does not run ``make coverage``, because it builds and runs every bench a second time with
+coverage on, which costs about as much again as ``make test``. You run it by hand before you update
+the figures in Results, and those figures name the run that measured them.
+
 ================================= ==============================================================
 Output in ``build/coverage``      Contents
 ================================= ==============================================================

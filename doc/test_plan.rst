@@ -937,3 +937,66 @@ found at the epoch, not on a run of bits. The power threshold of the handover is
 outcome is not reached here. Tracking quality (jitter against the thermal-noise formulas) is left to
 the loop unit bench. The continuous checks use the default seed only, and the long target runs
 three more seeds outside CI.
+
+Continuous integration
+======================
+
+CI runs ``bash .ci/run`` on a clean clone as root, with an empty ``HOME`` and no standard input. The
+script installs its packages with apt, checks the tools that come with the machine image, and then
+runs these steps in order:
+
+================ ==============================================================================
+Step             Contents
+================ ==============================================================================
+``make lint``    Verilator ``-Wall`` and slang on the shipped build
+``make elab``    Yosys elaboration of the whole design
+``make test``    Every bench, ending with ``N passed, N failed``
+``make formal``  Every SymbiYosys job under ``formal/``
+``make mutants`` Every row of the mutant table against its test
+================ ==============================================================================
+
+Every step runs even when an earlier one fails. The script prints the time of each step (for
+example ``ci: make test took 812 s``) and the total, ends with the summary line of ``make test``,
+and exits non-zero when any step failed. ``make coverage`` is not part of CI because it builds every
+bench a second time. You run it by hand, as described in Code coverage.
+
+Cores and build jobs
+--------------------
+
+Nothing in the run depends on the number of cores. ``make test`` runs as many benches at once as
+``TEST_JOBS`` says. By default this is the number of cores up to two and about a third of them on
+larger machines. The cores are shared among the running benches as Verilator build jobs
+(``BUILD_JOBS``). The benches start longest first, in the order e2e, ffe, acq, top, loop, corr and
+fft, and are reported in name order. You can set both variables on the command line:
+
+.. code-block:: sh
+
+   make test TEST_JOBS=1                     # one bench at a time
+   make test-top BUILD_JOBS=4                # one bench with four build jobs
+
+The long statistical and multi-seed runs (``make test-acq-stats``, ``make test-e2e-long``) are make
+targets of their own and are not part of CI.
+
+Compiler cache
+--------------
+
+``.ci/run`` installs ccache and keeps its cache in ``build/ccache``, with the repository as base
+directory. The benches of ``make test`` fill the cache, and each mutant row, which builds its bench
+in a copy under ``build/mutants``, reuses every object whose C++ file did not change. Verilator is
+called with ``--output-groups 0`` so that each of its output files is compiled on its own. Grouped
+files would change as a whole when one module changes and then miss the cache. ``make mutants`` uses
+ccache whenever it is installed, also outside CI.
+
+Mutant rows
+-----------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tracked files,
+builds only the bench that the row's test column names, and stops that bench at the first failure
+of a matching test, which is the kill. A row whose test column names one test of the top-level or
+end-to-end bench (for example ``top.pps``) runs only that test. Such a column is narrowed from
+``top.*`` only when that test kills the row. Rows run as many at a time as there are cores, up to
+four, and the longest rows start first.
+
+A row counts as run only when its bench built and printed results. A build failure, a crash without
+a result, or no result within 900 s of wall time is reported as a row that did not run. The target
+exits non-zero when a row survives or did not run and is not listed in the known issues.

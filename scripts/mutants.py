@@ -11,6 +11,7 @@ import signal
 import threading
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 WALL_LIMIT_SECONDS = 900
@@ -27,7 +28,7 @@ TEST_LIST = {"top": "TOP_TESTS", "e2e": "E2E_TESTS", "acq": "ACQ_TESTS", "ffe": 
              "loop": "LOOP_TESTS"}
 
 # Rough seconds of one row on two cores, to start the longest rows first
-ROW_SECONDS = {"e2e": 400, "acq": 300, "top": 200, "ffe": 150, "loop": 150, "corr": 120, "fft": 100}
+ROW_SECONDS = {"e2e": 400, "ffe": 280, "acq": 260, "top": 200, "loop": 180, "corr": 110, "fft": 30}
 
 # Operators in a fixed order: old text, new text
 OPERATORS = [
@@ -285,9 +286,16 @@ def run(build, units, only, jobs):
     build_jobs = max(1, cores // jobs)
     print(f"mutants: running {len(rows)} faults of {' '.join(units)}, {jobs} at a time "
           f"with {build_jobs} build jobs each", flush=True)
+    def timed(row):
+        start = time.monotonic()
+        outcome, lines = run_one(build, tracked, row, build_jobs)
+        lines[-1] += f" ({time.monotonic() - start:.0f} s)"
+        return outcome, lines
+
     outcomes = {}
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_one, build, tracked, row, build_jobs): row["id"] for row in rows}
+        futures = {pool.submit(timed, row): row["id"] for row in rows}
         for future in concurrent.futures.as_completed(futures):
             try:
                 outcome, lines = future.result()
@@ -299,7 +307,7 @@ def run(build, units, only, jobs):
     survived = sorted((key for key, value in outcomes.items() if value == "survived"), key=int)
     errors = sorted((key for key, value in outcomes.items() if value == "error"), key=int)
     print(f"mutants: {killed} killed, {len(survived)} survived {survived}, "
-          f"{len(errors)} did not run {errors}, of {len(rows)}")
+          f"{len(errors)} did not run {errors}, of {len(rows)} in {time.monotonic() - started:.0f} s")
     known = known_failures()
     open_rows = [key for key in survived + errors if f"mutants.{key}" not in known]
     for key in survived + errors:

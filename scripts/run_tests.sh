@@ -13,7 +13,7 @@ failed_names=()
 
 # Start the longest benches first
 longest_first=()
-for bench in e2e acq top ffe loop corr fft; do
+for bench in e2e ffe acq top loop corr fft; do
   [[ " $* " == *" $bench "* ]] && longest_first+=("$bench")
 done
 for bench in "$@"; do

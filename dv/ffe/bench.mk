@@ -16,10 +16,12 @@ build-ffe:
 	  || { tail -n 30 $(FFE_BUILD)/build.log; echo "FAIL ffe.build: Verilator build failed"; exit 1; }
 
 # Run each test in its own simulation, two at a time
+# Print each result as its test ends, so that a mutant run can stop at the first failure.
 test-ffe: build-ffe
 	@echo "ffe: running $(words $(FFE_TESTS)) tests"
 	@printf '%s\n' $(FFE_TESTS) | xargs -P 2 -I{} sh -c \
 	  '$(FFE_BUILD)/obj/Vffe_tb +test={} $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/ffe_{}.dat) >$(FFE_BUILD)/{}.log 2>&1; \
-	   grep -q -E "^(PASS|FAIL) ffe\.{}" $(FFE_BUILD)/{}.log || echo "FAIL ffe.{}: simulation ended without a result" >>$(FFE_BUILD)/{}.log'
-	@for test in $(FFE_TESTS); do grep -E '^(PASS|FAIL)|figure|%Error' $(FFE_BUILD)/$$test.log; done
+	   grep -q -E "^(PASS|FAIL) ffe\.{}" $(FFE_BUILD)/{}.log || echo "FAIL ffe.{}: simulation ended without a result" >>$(FFE_BUILD)/{}.log; \
+	   grep -E "^(PASS|FAIL) " $(FFE_BUILD)/{}.log'
+	@for test in $(FFE_TESTS); do grep -E 'figure|%Error' $(FFE_BUILD)/$$test.log; done
 	@! grep -h -E '^FAIL ' $(addprefix $(FFE_BUILD)/,$(addsuffix .log,$(FFE_TESTS))) >/dev/null

@@ -17,10 +17,12 @@ build-loop:
 	  || { tail -n 30 $(LOOP_BUILD)/build.log; echo "FAIL loop.build: Verilator build failed"; exit 1; }
 
 # Run each test in its own simulation, two at a time
+# Print each result as its test ends, so that a mutant run can stop at the first failure.
 test-loop: build-loop
 	@echo "loop: running $(words $(LOOP_TESTS)) tests"
 	@printf '%s\n' $(LOOP_TESTS) | xargs -P 2 -I{} sh -c \
 	  '$(LOOP_BUILD)/obj/Vloop_tb +test={} $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/loop_{}.dat) >$(LOOP_BUILD)/{}.log 2>&1; \
-	   grep -q -E "^(PASS|FAIL) loop\.{}" $(LOOP_BUILD)/{}.log || echo "FAIL loop.{}: simulation ended without a result" >>$(LOOP_BUILD)/{}.log'
-	@for test in $(LOOP_TESTS); do cat $(LOOP_BUILD)/$$test.log | grep -v '^- '; done
+	   grep -q -E "^(PASS|FAIL) loop\.{}" $(LOOP_BUILD)/{}.log || echo "FAIL loop.{}: simulation ended without a result" >>$(LOOP_BUILD)/{}.log; \
+	   grep -E "^(PASS|FAIL) " $(LOOP_BUILD)/{}.log'
+	@for test in $(LOOP_TESTS); do grep -v -E '^- |^(PASS|FAIL) ' $(LOOP_BUILD)/$$test.log; done
 	@! grep -h -E '^FAIL ' $(addprefix $(LOOP_BUILD)/,$(addsuffix .log,$(LOOP_TESTS))) >/dev/null
