@@ -38,6 +38,12 @@ class LoopBench;
   channel_t sel_last;
   bit sel_changed;
 
+  // Prompt sums set by a test, at angle +angle and -angle on alternate dumps of one channel
+  int held_channel;
+  int held_serial;
+  int held_dumps;
+  real held_angle;
+
   // Scoreboard state
   LoopOutcome inflight[NUM_CHANNELS][$];
   data_bit_t fifo[$];
@@ -55,9 +61,25 @@ class LoopBench;
   logic [NUM_CHANNELS-1:0] ever_lost;
   int lock_lost_count;
 
+  // Status reads: one request in about two cycles, half of them to the channel in service, and
+  // the answer checked in the next cycle and every cycle after until the next request
+  LoopRng stat_rng;
+  bit stat_enable;
+  bit stat_forced;
+  loop_stat_req_t stat_force;
+  loop_stat_req_t stat_asked;
+  logic [31:0] stat_expected;
+  longint stat_reads;
+  longint stat_reads_in_service;
+
+  // Alignments, each due in the cycle after its rate update
+  bit align_due;
+  ch_upd_t align_expected;
+  longint align_rates_checked;
+
   // Event log of one channel (+trace=N)
   int trace;
-  mrl_loop_pkg::loop_ch_stat_t traced_stat;
+  logic [31:0] traced_stat;
   logic traced_carrier_lock;
   logic traced_code_lock;
 
@@ -73,6 +95,8 @@ class LoopBench;
     this.vif = vif;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(seed);
+    stat_rng = new(64'(seed) * 7919 + 17);
+    stat_enable = 1;
     model = new();
     for (int ch = 0; ch < NUM_CHANNELS; ch++) channels[ch] = new(ch, 64'(seed) * 1000 + ch);
     cfg = '0;
@@ -81,6 +105,7 @@ class LoopBench;
     warp = 1;
     warp_limit = 64'h7FFF_FFFF_FFFF_FFFF;
     pop_policy = 1;
+    held_channel = -1;
     if (!$value$plusargs("trace=%d", trace)) trace = -1;
     if (!$value$plusargs("reports=%d", max_reports)) max_reports = 10;
     clear_scoreboard();
@@ -109,6 +134,13 @@ class LoopBench;
     idle_pulse = '0;
     init_queue.delete();
     flush_request = 0;
+    stat_asked = '0;
+    stat_expected = '0;
+    stat_forced = 0;
+    stat_reads = 0;
+    stat_reads_in_service = 0;
+    align_due = 0;
+    align_rates_checked = 0;
   endfunction
 
   function void error(string text);
@@ -249,6 +281,11 @@ class LoopBench;
           corner_serial[ch] = channels[ch].mailbox_serial;
           if (rng.below(100) < corner_percent) corner_dump(channels[ch].mailbox);
         end
+        if (held_channel == ch && held_serial != channels[ch].mailbox_serial &&
+            channels[ch].mailbox_pending) begin
+          held_serial = channels[ch].mailbox_serial;
+          hold_prompt(channels[ch].mailbox);
+        end
       end
     end
 
@@ -281,7 +318,16 @@ class LoopBench;
       vif.init_valid = 1'b0;
       vif.init = '0;
     end
-    vif.stat_channel = channel_t'(cycle % NUM_CHANNELS);
+    vif.stat_req = '0;
+    if (stat_forced) begin
+      vif.stat_req = stat_force;
+      stat_forced = 0;
+    end else if (stat_enable && !in_reset && stat_rng.below(2) == 0) begin
+      vif.stat_req.valid = 1'b1;
+      vif.stat_req.channel = stat_rng.below(2) == 0 ? channel_t'(last_served) :
+          channel_t'(stat_rng.below(NUM_CHANNELS));
+      vif.stat_req.item = loop_stat_item_e'(stat_rng.below(8));
+    end
     case (pop_policy)
       0: vif.bit_pop = 1'b0;
       1: vif.bit_pop = 1'b1;
@@ -341,6 +387,16 @@ class LoopBench;
     endcase
   endfunction
 
+  localparam real HELD_AMPLITUDE = 20000.0;
+
+  function void hold_prompt(ref dump_t entry);
+    real angle;
+    angle = held_dumps % 2 == 0 ? held_angle : -held_angle;
+    entry.ip = ACC_W'(longint'(HELD_AMPLITUDE * $cos(angle)));
+    entry.qp = ACC_W'(longint'(HELD_AMPLITUDE * $sin(angle)));
+    held_dumps++;
+  endfunction
+
   function string update_text(ch_upd_t update);
     return $sformatf("kind %0d ch %0d tag %0d apply %0d code %0d carrier %0d offset %0d",
                      update.kind, update.channel, update.tag, update.apply_index,
@@ -357,7 +413,6 @@ class LoopBench;
     bit full;
     int ch;
     LoopOutcome outcome;
-    mrl_loop_pkg::loop_ch_stat_t expected_stat;
 
     if (trace >= 0) trace_cycle();
     if (in_reset) begin
@@ -392,10 +447,21 @@ class LoopBench;
     end
     sel_last = vif.mbox_sel;
 
-    // Commit of a served dump
+    // Commit of a served dump, whose alignment follows in the next cycle
     lost_expected = '0;
     push = 0;
-    if (vif.upd_valid) begin
+    if (align_due) begin
+      align_due = 0;
+      if (!vif.upd_valid) begin
+        error($sformatf("no alignment after the rate update, model %s",
+                        update_text(align_expected)));
+      end else begin
+        if (vif.upd !== align_expected)
+          error($sformatf("alignment %s, model %s", update_text(vif.upd),
+                          update_text(align_expected)));
+        channels[int'(vif.upd.channel)].take_update(vif.upd, sample);
+      end
+    end else if (vif.upd_valid) begin
       ch = int'(vif.upd.channel);
       last_activity = cycle;
       if (inflight[ch].size() == 0) begin
@@ -405,6 +471,8 @@ class LoopBench;
         if (vif.upd !== outcome.update)
           error($sformatf("update %s, model %s (ep %0d ec %0d ef %0d)", update_text(vif.upd),
                           update_text(outcome.update), outcome.ep, outcome.ec, outcome.ef));
+        else if (outcome.align)
+          align_rates_checked++;
         if (cycle - outcome.pop_cycle > SERVICE_CYCLES)
           error($sformatf("channel %0d served in %0d cycles", ch, cycle - outcome.pop_cycle));
         if (cycle - outcome.pop_cycle > max_service) max_service = cycle - outcome.pop_cycle;
@@ -419,6 +487,8 @@ class LoopBench;
         push = outcome.push;
         pushed = outcome.data;
         channels[ch].take_update(vif.upd, sample);
+        align_due = outcome.align;
+        align_expected = outcome.align_update;
       end
     end
 
@@ -459,10 +529,15 @@ class LoopBench;
       error($sformatf("lock lost %h, model %h", vif.lock_lost, lost_expected));
     ever_lost |= vif.lock_lost;
     if (vif.lock_lost != '0) lock_lost_count++;
-    expected_stat = model.status(int'(vif.stat_channel));
-    if (vif.stat !== expected_stat)
-      error($sformatf("status of channel %0d is %h, model %h", vif.stat_channel, vif.stat,
-                      expected_stat));
+    if (vif.stat !== stat_expected)
+      error($sformatf("status item %0d of channel %0d is %h, model %h", stat_asked.item,
+                      stat_asked.channel, vif.stat, stat_expected));
+    if (vif.stat_req.valid) begin
+      stat_asked = vif.stat_req;
+      stat_expected = model.status(int'(vif.stat_req.channel), int'(vif.stat_req.item));
+      stat_reads++;
+      if (inflight[int'(vif.stat_req.channel)].size() > 0) stat_reads_in_service++;
+    end
     if (vif.bit_valid !== (fifo.size() > 0))
       error($sformatf("bit valid %b with %0d bits in the model", vif.bit_valid, fifo.size()));
     if (fifo.size() > 0 && vif.bit_entry !== fifo[0])
@@ -506,7 +581,9 @@ class LoopBench;
                model.states[trace].code_lock);
     traced_carrier_lock = vif.carrier_lock[trace];
     traced_code_lock = vif.code_lock[trace];
-    if (int'(vif.stat_channel) == trace && vif.stat !== traced_stat) begin
+    if (vif.stat_req.valid && int'(vif.stat_req.channel) == trace)
+      $display("  trace %0d: status item %0d requested", cycle, vif.stat_req.item);
+    if (int'(stat_asked.channel) == trace && vif.stat !== traced_stat) begin
       $display("  trace %0d: status %h", cycle, vif.stat);
       traced_stat = vif.stat;
     end

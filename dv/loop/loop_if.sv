@@ -21,8 +21,8 @@ interface loop_if (
   logic [NUM_CHANNELS-1:0] code_lock;
   logic [NUM_CHANNELS-1:0] carrier_lock;
   logic [NUM_CHANNELS-1:0] lock_lost;
-  channel_t stat_channel;
-  loop_ch_stat_t stat;
+  loop_stat_req_t stat_req;
+  logic [31:0] stat;
   logic bit_pop;
   logic bit_flush;
   logic bit_valid;

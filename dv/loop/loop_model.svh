@@ -43,6 +43,8 @@ class LoopOutcome;
   dump_t entry;
   loop_state_t state;
   ch_upd_t update;
+  bit align;
+  ch_upd_t align_update;
   bit push;
   data_bit_t data;
   bit lock_lost;
@@ -318,7 +320,8 @@ class LoopModel;
     st.lock_acc += r;
     st.lock_count++;
     if (st.lock_count >= window_lock) begin
-      st.carrier_lock = st.lock_acc >= longint'(cfg.lock_threshold) * window_lock;
+      st.carrier_lock = st.lock_acc >= (st.carrier_lock ? longint'(cfg.lock_lose) :
+                                        longint'(cfg.lock_threshold)) * window_lock;
       st.lock_sum = st.lock_acc;
       st.lock_acc = 0;
       st.lock_count = 0;
@@ -327,7 +330,8 @@ class LoopModel;
       st.cn0_acc += mu;
       st.cn0_count++;
       if (st.cn0_count >= window_cn0) begin
-        st.code_lock = st.cn0_acc >= longint'({48'd0, cfg.cn0_threshold}) * window_cn0;
+        st.code_lock = st.cn0_acc >= (st.code_lock ? longint'({48'd0, cfg.cn0_lose}) :
+                                      longint'({48'd0, cfg.cn0_threshold})) * window_cn0;
         st.cn0_sum = st.cn0_acc;
         st.cn0_acc = 0;
         st.cn0_count = 0;
@@ -397,14 +401,18 @@ class LoopModel;
       end
     end
 
-    // Update
-    out.update.kind = align_now ? UPD_ALIGN : UPD_RATES;
+    // Rate update of every dump, and the alignment after it
+    out.update.kind = UPD_RATES;
     out.update.channel = channel_t'(ch);
     out.update.tag = entry.tag;
     out.update.apply_index = entry.sample_index + UPDATE_DELAY_SAMPLES;
     out.update.code_step = NCO_W'(code);
     out.update.carrier_step = NCO_W'(carrier);
-    out.update.ms_offset = align_now ? MS_IN_BIT_W'(st.lead_bin) : '0;
+    out.update.ms_offset = '0;
+    out.align = align_now;
+    out.align_update = out.update;
+    out.align_update.kind = UPD_ALIGN;
+    out.align_update.ms_offset = MS_IN_BIT_W'(st.lead_bin);
 
     // End of service
     st.prev_i = ip;
@@ -441,20 +449,19 @@ class LoopModel;
     end
   endfunction
 
-  function mrl_loop_pkg::loop_ch_stat_t status(int ch);
-    mrl_loop_pkg::loop_ch_stat_t value;
+  // Register value of one status item (offset 4 * item in the channel's window)
+  function logic [31:0] status(int ch, int item);
     loop_state_t st;
     st = states[ch];
-    value.carrier_lock = st.carrier_lock;
-    value.code_lock = st.code_lock;
-    value.bitsync_done = st.align_sent;
-    value.bitsync_bin = MS_IN_BIT_W'(st.lead_bin);
-    value.lock_sum = LOCK_SUM_W'(st.lock_sum);
-    value.cn0_sum = LOCK_SUM_W'(st.cn0_sum);
-    value.prompt_i = ACC_W'(st.prompt_i);
-    value.prompt_q = ACC_W'(st.prompt_q);
-    value.carrier_step = NCO_W'(st.carrier_step);
-    value.code_step = NCO_W'(st.code_step);
-    return value;
+    case (item)
+      0: return {19'd0, 5'(st.lead_bin), 5'd0, st.align_sent, st.code_lock, st.carrier_lock};
+      1: return 32'(longint'($signed(25'(st.lock_sum))));
+      2: return 32'(25'(st.cn0_sum));
+      3: return 32'(st.prompt_i);
+      4: return 32'(st.prompt_q);
+      5: return 32'(st.carrier_step);
+      6: return 32'(st.code_step);
+      default: return 32'd0;
+    endcase
   endfunction
 endclass

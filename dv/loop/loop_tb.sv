@@ -29,7 +29,7 @@ module loop_tb;
       .o_code_lock(bus.code_lock),
       .o_carrier_lock(bus.carrier_lock),
       .o_lock_lost(bus.lock_lost),
-      .i_stat_channel(bus.stat_channel),
+      .i_stat_req(bus.stat_req),
       .o_stat(bus.stat),
       .i_bit_pop(bus.bit_pop),
       .i_bit_flush(bus.bit_flush),

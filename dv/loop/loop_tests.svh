@@ -12,8 +12,10 @@ function void base_cfg();
   cfg = '0;
   cfg.lock_window = 8'd20;
   cfg.lock_threshold = 16'sd16384;
+  cfg.lock_lose = 16'sd12288;
   cfg.cn0_window = 8'd20;
   cfg.cn0_threshold = 16'd49152;
+  cfg.cn0_lose = 16'd45056;
   cfg.bitsync_threshold = 8'd8;
   cfg.bitsync_margin = 8'd4;
   cfg.bit_fifo_level = 8'd16;
@@ -53,12 +55,22 @@ function LoopSignal new_signal(real cn0_dbhz, int bit_phase);
   return signal;
 endfunction
 
+// Read one status register of channel ch through the status port
+task read_status(int ch, loop_stat_item_e item, output logic [31:0] value);
+  stat_forced = 1;
+  stat_force.valid = 1'b1;
+  stat_force.channel = channel_t'(ch);
+  stat_force.item = item;
+  tick();
+  tick();
+  value = vif.stat;
+endtask
+
 // Return the committed alignment of channel ch in run tag, or -1
 function int align_offset(int ch, run_tag_t tag);
   foreach (committed[i])
-    if (committed[i].channel == ch && committed[i].update.tag == tag &&
-        committed[i].update.kind == UPD_ALIGN)
-      return int'(committed[i].update.ms_offset);
+    if (committed[i].channel == ch && committed[i].update.tag == tag && committed[i].align)
+      return int'(committed[i].align_update.ms_offset);
   return -1;
 endfunction
 
@@ -248,6 +260,7 @@ endtask
 
 // Bit sync bin, data bits and bit-edge dumps for each dump length
 task test_bitsync();
+  int aligned;
   int lengths[6];
   LoopSignal signals[6];
   int phases[6];
@@ -298,6 +311,15 @@ task test_bitsync();
     end
     run_cycles(4);
   end
+  aligned = 0;
+  foreach (committed[i]) if (committed[i].align) aligned++;
+  $display("  loop.bitsync: %0d alignments, %0d of them with a rate update that matched the model",
+           aligned, align_rates_checked);
+  if (aligned != 6 || align_rates_checked != aligned) begin
+    passed = 0;
+    reason = $sformatf("%0d alignments, %0d rate updates of alignment dumps matched the model",
+                       aligned, align_rates_checked);
+  end
   finish("bitsync", passed, reason);
 endtask
 
@@ -307,6 +329,7 @@ task test_bitsync_saturation();
   bit passed;
   string reason;
   int bin;
+  logic [31:0] flags;
   passed = 1;
   reason = "";
   base_cfg();
@@ -318,9 +341,9 @@ task test_bitsync_saturation();
   start_channel(0, signal, SPACING_HALF, 0, 2.0, 0.02);
   run_for("bitsync_saturation", 7.0);
   bin = expected_bin(6);
+  read_status(0, STAT_FLAGS, flags);
   $display("  loop.bitsync_saturation: bin %0d has %0d sign changes, runner-up %0d, status bin %0d",
-           bin, model.states[0].hist[bin], model.states[0].second_count, vif.stat_channel == 0 ?
-           int'(vif.stat.bitsync_bin) : int'(model.status(0).bitsync_bin));
+           bin, model.states[0].hist[bin], model.states[0].second_count, flags[12:8]);
   if (model.states[0].hist[bin] != 255 || model.states[0].lead_bin != bin) begin
     passed = 0;
     reason = $sformatf("bin %0d holds %0d changes, lead bin %0d", bin, model.states[0].hist[bin],
@@ -331,6 +354,112 @@ task test_bitsync_saturation();
     reason = "the run aligned or had no runner-up, so saturation was not reached alone";
   end
   finish("bitsync_saturation", passed, reason);
+endtask
+
+// Phase lock and power ratios of prompts at +angle and -angle, as the engine computes them
+function void held_ratios(real angle, output longint r, output longint mu);
+  longint i;
+  longint q;
+  i = longint'(HELD_AMPLITUDE * $cos(angle));
+  q = longint'(HELD_AMPLITUDE * $sin(angle));
+  r = LoopModel::sgn(i * i - q * q) * LoopModel::div_q15(LoopModel::abs64(i * i - q * q),
+                                                         i * i + q * q);
+  mu = LoopModel::div_q15(4 * i * i, 2 * (i * i + q * q));
+endfunction
+
+// A prompt that sits on the declare thresholds must not make the lock flags chatter. Blocks of
+// five dumps alternate between 20 and 24 degrees of phase error, which puts the phase lock and
+// power ratios just above and just below the declare thresholds, and the lose thresholds lie
+// below both. Each flag may rise once and must not fall. Then a 35 degree error must drop both.
+localparam int HOLD_BLOCK = 5;
+localparam int HOLD_DUMPS = 400;
+localparam int HOLD_DROP_DUMPS = 20;
+
+task test_lock_hysteresis();
+  LoopSignal signal;
+  longint r_above;
+  longint r_below;
+  longint mu_above;
+  longint mu_below;
+  int carrier_rises;
+  int carrier_falls;
+  int code_rises;
+  int code_falls;
+  int lost_pulses;
+  int block;
+  bit judged;
+  logic carrier_last;
+  logic code_last;
+  bit passed;
+  string reason;
+  passed = 1;
+  reason = "";
+  base_cfg();
+  held_ratios(20.0 * 3.14159265358979 / 180.0, r_above, mu_above);
+  held_ratios(24.0 * 3.14159265358979 / 180.0, r_below, mu_below);
+  cfg.lock_window = 8'd1;
+  cfg.cn0_window = 8'd1;
+  cfg.lock_threshold = THRESHOLD_W'((r_above + r_below) / 2);
+  cfg.lock_lose = THRESHOLD_W'((r_above + r_below) / 2 - (r_above - r_below));
+  cfg.cn0_threshold = THRESHOLD_W'((mu_above + mu_below) / 2);
+  cfg.cn0_lose = THRESHOLD_W'((mu_above + mu_below) / 2 - (mu_above - mu_below));
+  $display("  loop.lock_hysteresis: phase lock ratio %0d and %0d, declare %0d, lose %0d",
+           r_above, r_below, int'(cfg.lock_threshold), int'(cfg.lock_lose));
+  $display("  loop.lock_hysteresis: power ratio %0d and %0d, declare %0d, lose %0d", mu_above,
+           mu_below, int'(cfg.cn0_threshold), int'(cfg.cn0_lose));
+  reset(4);
+  signal = new_signal(50.0, 0);
+  start_channel(0, signal, SPACING_HALF, 0, 2.0, 0.02);
+  held_channel = 0;
+  held_serial = -1;
+  held_dumps = 0;
+  held_angle = 20.0 * 3.14159265358979 / 180.0;
+
+  // Count flag edges and lock-lost pulses while the prompt straddles the thresholds
+  carrier_rises = 0;
+  carrier_falls = 0;
+  code_rises = 0;
+  code_falls = 0;
+  lost_pulses = 0;
+  judged = 0;
+  carrier_last = 1'b0;
+  code_last = 1'b0;
+  while (commits < HOLD_DUMPS + HOLD_DROP_DUMPS) begin
+    block = held_dumps / HOLD_BLOCK;
+    if (held_dumps >= HOLD_DUMPS) held_angle = 35.0 * 3.14159265358979 / 180.0;
+    else held_angle = (block % 2 == 0 ? 20.0 : 24.0) * 3.14159265358979 / 180.0;
+    tick();
+    if (vif.carrier_lock[0] && !carrier_last) carrier_rises++;
+    if (!vif.carrier_lock[0] && carrier_last) carrier_falls++;
+    if (vif.code_lock[0] && !code_last) code_rises++;
+    if (!vif.code_lock[0] && code_last) code_falls++;
+    if (vif.lock_lost[0]) lost_pulses++;
+    carrier_last = vif.carrier_lock[0];
+    code_last = vif.code_lock[0];
+    if (commits == HOLD_DUMPS && !judged) begin
+      judged = 1;
+      $display("  loop.lock_hysteresis: %0d dumps on the thresholds, carrier lock rose %0d and fell %0d times, code lock rose %0d and fell %0d times, %0d lock-lost pulses",
+               commits, carrier_rises, carrier_falls, code_rises, code_falls, lost_pulses);
+      if (carrier_rises > 1 || code_rises > 1 || carrier_falls > 0 || code_falls > 0 ||
+          lost_pulses > 0) begin
+        passed = 0;
+        reason = $sformatf("%0d and %0d lock transitions and %0d lock-lost pulses on the thresholds",
+                           carrier_rises + carrier_falls, code_rises + code_falls, lost_pulses);
+      end
+      if (carrier_rises == 0 || code_rises == 0) begin
+        passed = 0;
+        reason = "a lock flag was never declared";
+      end
+    end
+  end
+  held_channel = -1;
+  $display("  loop.lock_hysteresis: after %0d dumps at 35 degrees, carrier lock %b, code lock %b, %0d lock-lost pulses in all",
+           HOLD_DROP_DUMPS, vif.carrier_lock[0], vif.code_lock[0], lost_pulses);
+  if (vif.carrier_lock[0] || vif.code_lock[0] || lost_pulses == 0) begin
+    passed = 0;
+    reason = "the locks did not fall below the lose thresholds";
+  end
+  finish("lock_hysteresis", passed, reason);
 endtask
 
 // Use case 5: a profile change mid-bit on one channel while others track
@@ -666,6 +795,10 @@ task test_random();
   cfg.lock_threshold = 16'(rng.below(32768));
   cfg.cn0_window = 8'(rng.below(40));
   cfg.cn0_threshold = 16'(40000 + rng.below(25000));
+
+  // Lose thresholds mostly below the declare thresholds, and sometimes above them
+  cfg.lock_lose = 16'(int'(cfg.lock_threshold) - 8192 + rng.below(10240));
+  cfg.cn0_lose = 16'(int'(cfg.cn0_threshold) - 8192 + rng.below(10240));
   cfg.bitsync_threshold = 8'(3 + rng.below(8));
   cfg.bitsync_margin = 8'(1 + rng.below(4));
   reset(4);
@@ -725,7 +858,7 @@ task test_random();
   aligns = 0;
   pushes = 0;
   foreach (committed[i]) begin
-    if (committed[i].update.kind == UPD_ALIGN) aligns++;
+    if (committed[i].align) aligns++;
     if (committed[i].push) pushes++;
   end
   $display("  loop.random: %0d dumps, %0d with edge values, %0d alignments, %0d data bits, %0d lock-lost pulses, %0d stale and %0d wild inits",
@@ -746,6 +879,7 @@ task run(string test);
   if (test == "random" || test == "all") test_random();
   if (test == "bitsync" || test == "all") test_bitsync();
   if (test == "bitsync_saturation" || test == "all") test_bitsync_saturation();
+  if (test == "lock_hysteresis" || test == "all") test_lock_hysteresis();
   if (test == "profile_change" || test == "all") test_profile_change();
   if (test == "idle_restart" || test == "all") test_idle_restart();
   if (test == "bit_fifo" || test == "all") test_bit_fifo();

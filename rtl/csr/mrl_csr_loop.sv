@@ -4,36 +4,37 @@ module mrl_csr_loop
   import mrl_pkg::*;
   import mrl_loop_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
     // loop engine
-    output loop_cfg_t                        o_cfg,
-    output channel_t                         o_stat_channel,
-    input  loop_ch_stat_t                    i_stat,
-    output logic                             o_bit_pop,
-    output logic                             o_bit_flush,
-    input  logic                             i_bit_valid,
-    input  data_bit_t                        i_bit,
-    input  logic          [             7:0] i_bit_level,
-    input  logic                             i_bit_overflow,
-    input  logic                             i_ffe_init_valid,
-    input  loop_init_t                       i_ffe_init,
-    output logic                             o_init_valid,
-    output loop_init_t                       o_init,
-    input  ch_status_t    [NUM_CHANNELS-1:0] i_ch_status,
-    input  logic          [NUM_CHANNELS-1:0] i_cmd_busy,
-    input  logic                             i_start_init_valid,
-    input  loop_init_t                       i_start_init,
-    output logic                             o_init_busy,
-    output logic                             o_level_hit,
+    output loop_cfg_t                         o_cfg,
+    output loop_stat_req_t                    o_stat_req,
+    input  logic           [            31:0] i_stat,
+    output logic                              o_bit_pop,
+    output logic                              o_bit_flush,
+    input  logic                              i_bit_valid,
+    input  data_bit_t                         i_bit,
+    input  logic           [             7:0] i_bit_level,
+    input  logic                              i_bit_overflow,
+    input  logic                              i_ffe_init_valid,
+    input  loop_init_t                        i_ffe_init,
+    output logic                              o_init_valid,
+    output loop_init_t                        o_init,
+    input  ch_status_t     [NUM_CHANNELS-1:0] i_ch_status,
+    input  logic           [NUM_CHANNELS-1:0] i_cmd_busy,
+    input  logic                              i_start_init_valid,
+    input  loop_init_t                        i_start_init,
+    output logic                              o_init_busy,
+    output logic                              o_level_hit,
     // register port, 0x400 to 0x7FF
-    input  logic                             i_reg_sel,
-    input  logic                             i_reg_write,
-    input  logic          [            11:0] i_reg_addr,
-    input  logic          [            31:0] i_reg_wdata,
-    output logic          [            31:0] o_reg_rdata,
-    output logic                             o_reg_ready,
-    output logic                             o_reg_error
+    input  logic                              i_reg_setup,
+    input  logic                              i_reg_sel,
+    input  logic                              i_reg_write,
+    input  logic           [            11:0] i_reg_addr,
+    input  logic           [            31:0] i_reg_wdata,
+    output logic           [            31:0] o_reg_rdata,
+    output logic                              o_reg_ready,
+    output logic                              o_reg_error
 );
 
   localparam logic [9:0] ADDR_PROFILE_COMMIT = 10'h080;
@@ -50,13 +51,16 @@ module mrl_csr_loop
   localparam logic [9:0] ADDR_INIT_CARRIER_STEP = 10'h0AC;
   localparam logic [9:0] ADDR_INIT_CODE_STEP = 10'h0B0;
   localparam logic [9:0] ADDR_INIT_COMMIT = 10'h0B4;
+  localparam logic [9:0] ADDR_LOSE_CONFIG = 10'h0C0;
 
   loop_profile_t [    NUM_PROFILES-1:0] shadow_r;
   loop_profile_t [    NUM_PROFILES-1:0] profile_r;
   logic          [        WINDOW_W-1:0] lock_window_r;
   logic signed   [     THRESHOLD_W-1:0] lock_threshold_r;
+  logic signed   [     THRESHOLD_W-1:0] lock_lose_r;
   logic          [        WINDOW_W-1:0] cn0_window_r;
   logic          [     THRESHOLD_W-1:0] cn0_threshold_r;
+  logic          [     THRESHOLD_W-1:0] cn0_lose_r;
   logic          [     BIN_COUNT_W-1:0] bitsync_threshold_r;
   logic          [     BIN_COUNT_W-1:0] bitsync_margin_r;
   logic          [BIT_FIFO_LEVEL_W-1:0] bit_level_r;
@@ -74,14 +78,12 @@ module mrl_csr_loop
   logic                                 in_status;
   logic          [                 1:0] profile_index;
   logic          [                 2:0] profile_word;
-  logic          [                 2:0] stat_word;
   logic                                 known;
   logic                                 read_only;
   logic                                 refused;
   logic                                 reg_write;
   logic                                 reg_read;
   logic          [                31:0] profile_rdata;
-  logic          [                31:0] stat_rdata;
 
   // Split the region offset
   assign offset = i_reg_addr[9:0];
@@ -89,8 +91,11 @@ module mrl_csr_loop
   assign in_status = offset >= 10'h100 && offset < 10'h300;
   assign profile_index = offset[6:5];
   assign profile_word = offset[4:2];
-  assign stat_word = offset[4:2];
-  assign o_stat_channel = channel_t'(offset[9:5] - 5'd8);
+
+  // Start a status read in the setup phase, so the word is ready in the access phase
+  assign o_stat_req.valid = i_reg_setup && !i_reg_write && i_reg_addr[11:10] == 2'b01 && in_status;
+  assign o_stat_req.channel = channel_t'(offset[9:5] - 5'd8);
+  assign o_stat_req.item = loop_stat_item_e'(offset[4:2]);
 
   always_comb begin
     known = 1'b1;
@@ -104,7 +109,7 @@ module mrl_csr_loop
     end else begin
       case (offset)
         ADDR_PROFILE_COMMIT, ADDR_BIT_FIFO_FLUSH, ADDR_INIT_COMMIT, ADDR_LOCK_CONFIG, ADDR_CN0_CONFIG, ADDR_BITSYNC_CONFIG, ADDR_BIT_FIFO_CONFIG,
-            ADDR_BIT_FIFO_DROPPED, ADDR_INIT_CARRIER_STEP, ADDR_INIT_CODE_STEP:
+            ADDR_BIT_FIFO_DROPPED, ADDR_INIT_CARRIER_STEP, ADDR_INIT_CODE_STEP, ADDR_LOSE_CONFIG:
         ;
         ADDR_BIT_FIFO_POP, ADDR_BIT_FIFO_INDEX_LO, ADDR_BIT_FIFO_INDEX_HI, ADDR_BIT_FIFO_STATUS:
         read_only = 1'b1;
@@ -164,8 +169,10 @@ module mrl_csr_loop
       end
       lock_window_r <= '0;
       lock_threshold_r <= '0;
+      lock_lose_r <= '0;
       cn0_window_r <= '0;
       cn0_threshold_r <= '0;
+      cn0_lose_r <= '0;
       bitsync_threshold_r <= '0;
       bitsync_margin_r <= '0;
       bit_level_r <= '0;
@@ -217,6 +224,10 @@ module mrl_csr_loop
             cn0_window_r <= i_reg_wdata[7:0];
             cn0_threshold_r <= i_reg_wdata[31:16];
           end
+          ADDR_LOSE_CONFIG: begin
+            lock_lose_r <= i_reg_wdata[15:0];
+            cn0_lose_r  <= i_reg_wdata[31:16];
+          end
           ADDR_BITSYNC_CONFIG: begin
             bitsync_threshold_r <= i_reg_wdata[7:0];
             bitsync_margin_r <= i_reg_wdata[15:8];
@@ -235,8 +246,10 @@ module mrl_csr_loop
     o_cfg.profile = profile_r;
     o_cfg.lock_window = lock_window_r;
     o_cfg.lock_threshold = lock_threshold_r;
+    o_cfg.lock_lose = lock_lose_r;
     o_cfg.cn0_window = cn0_window_r;
     o_cfg.cn0_threshold = cn0_threshold_r;
+    o_cfg.cn0_lose = cn0_lose_r;
     o_cfg.bitsync_threshold = bitsync_threshold_r;
     o_cfg.bitsync_margin = bitsync_margin_r;
     o_cfg.bit_fifo_level = bit_level_r;
@@ -269,23 +282,6 @@ module mrl_csr_loop
     endcase
   end
 
-  // Read a channel status word
-  always_comb begin
-    case (stat_word)
-      3'd0:
-      stat_rdata = {
-        19'h0, i_stat.bitsync_bin, 5'h0, i_stat.bitsync_done, i_stat.code_lock, i_stat.carrier_lock
-      };
-      3'd1: stat_rdata = 32'($signed(i_stat.lock_sum));
-      3'd2: stat_rdata = 32'(i_stat.cn0_sum);
-      3'd3: stat_rdata = i_stat.prompt_i;
-      3'd4: stat_rdata = i_stat.prompt_q;
-      3'd5: stat_rdata = i_stat.carrier_step;
-      3'd6: stat_rdata = i_stat.code_step;
-      default: stat_rdata = '0;
-    endcase
-  end
-
   // Return read data
   always_comb begin
     o_reg_rdata = '0;
@@ -293,11 +289,12 @@ module mrl_csr_loop
       if (in_profiles) begin
         o_reg_rdata = profile_rdata;
       end else if (in_status) begin
-        o_reg_rdata = stat_rdata;
+        o_reg_rdata = i_stat;
       end else begin
         case (offset)
           ADDR_LOCK_CONFIG:       o_reg_rdata = {lock_threshold_r, 8'h0, lock_window_r};
           ADDR_CN0_CONFIG:        o_reg_rdata = {cn0_threshold_r, 8'h0, cn0_window_r};
+          ADDR_LOSE_CONFIG:       o_reg_rdata = {cn0_lose_r, lock_lose_r};
           ADDR_BITSYNC_CONFIG:    o_reg_rdata = {16'h0, bitsync_margin_r, bitsync_threshold_r};
           ADDR_BIT_FIFO_CONFIG:   o_reg_rdata = {24'h0, bit_level_r};
           ADDR_BIT_FIFO_POP: begin
@@ -339,6 +336,17 @@ module mrl_csr_loop
     @(posedge i_clk) disable iff (!i_rst_n) i_ffe_init_valid |-> o_init_valid && o_init == i_ffe_init;
   endproperty
   assert property (p_handover_first);
+
+  // Every status read in the access phase follows its own setup phase
+  logic stat_req_r;
+  always_ff @(posedge i_clk) begin
+    stat_req_r <= i_rst_n && o_stat_req.valid;
+  end
+
+  property p_status_requested;
+    @(posedge i_clk) disable iff (!i_rst_n) reg_read && in_status |-> stat_req_r;
+  endproperty
+  assert property (p_status_requested);
 
   property p_status_window;
     @(posedge i_clk) disable iff (!i_rst_n) reg_read && in_status |-> offset[9:5] >= 5'd8;

@@ -1,4 +1,6 @@
 rtl/pkg/mrl_pkg.sv
+rtl/common/mrl_ram_1p_macro.sv
+rtl/common/mrl_ram_1p.sv
 rtl/loop/mrl_loop_pkg.sv
 rtl/loop/mrl_loop_math_pkg.sv
 rtl/common/mrl_cordic.sv

@@ -4,30 +4,30 @@ module mrl_loop
   import mrl_pkg::*;
   import mrl_loop_pkg::*;
 (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  loop_cfg_t                            i_cfg,
-    input  logic          [    NUM_CHANNELS-1:0] i_mbox_track,
-    output channel_t                             o_mbox_sel,
-    input  dump_t                                i_mbox,
-    output logic                                 o_mbox_pop,
-    input  ch_status_t    [    NUM_CHANNELS-1:0] i_ch_status,
-    input  logic          [    NUM_CHANNELS-1:0] i_went_idle,
-    output logic                                 o_upd_valid,
-    output ch_upd_t                              o_upd,
-    input  logic                                 i_init_valid,
-    input  loop_init_t                           i_init,
-    output logic          [    NUM_CHANNELS-1:0] o_code_lock,
-    output logic          [    NUM_CHANNELS-1:0] o_carrier_lock,
-    output logic          [    NUM_CHANNELS-1:0] o_lock_lost,
-    input  channel_t                             i_stat_channel,
-    output loop_ch_stat_t                        o_stat,
-    input  logic                                 i_bit_pop,
-    input  logic                                 i_bit_flush,
-    output logic                                 o_bit_valid,
-    output data_bit_t                            o_bit,
-    output logic          [BIT_FIFO_LEVEL_W-1:0] o_bit_level,
-    output logic                                 o_bit_overflow
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  loop_cfg_t                             i_cfg,
+    input  logic           [    NUM_CHANNELS-1:0] i_mbox_track,
+    output channel_t                              o_mbox_sel,
+    input  dump_t                                 i_mbox,
+    output logic                                  o_mbox_pop,
+    input  ch_status_t     [    NUM_CHANNELS-1:0] i_ch_status,
+    input  logic           [    NUM_CHANNELS-1:0] i_went_idle,
+    output logic                                  o_upd_valid,
+    output ch_upd_t                               o_upd,
+    input  logic                                  i_init_valid,
+    input  loop_init_t                            i_init,
+    output logic           [    NUM_CHANNELS-1:0] o_code_lock,
+    output logic           [    NUM_CHANNELS-1:0] o_carrier_lock,
+    output logic           [    NUM_CHANNELS-1:0] o_lock_lost,
+    input  loop_stat_req_t                        i_stat_req,
+    output logic           [                31:0] o_stat,
+    input  logic                                  i_bit_pop,
+    input  logic                                  i_bit_flush,
+    output logic                                  o_bit_valid,
+    output data_bit_t                             o_bit,
+    output logic           [BIT_FIFO_LEVEL_W-1:0] o_bit_level,
+    output logic                                  o_bit_overflow
 );
 
   typedef enum logic [1:0] {
@@ -37,7 +37,9 @@ module mrl_loop
     A_SERVE
   } arb_state_e;
 
-  loop_ch_state_t state_r[NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] started_r;
+  logic [NUM_CHANNELS-1:0] carrier_lock_r;
+  logic [NUM_CHANNELS-1:0] code_lock_r;
   logic [NUM_CHANNELS-1:0] init_pending_r;
   run_tag_t init_tag_r[NUM_CHANNELS];
   logic signed [NCO_W-1:0] init_carrier_r[NUM_CHANNELS];
@@ -67,6 +69,15 @@ module mrl_loop
   // Engine
   logic engine_start;
   logic engine_busy;
+  logic engine_commit;
+  loop_ch_state_t engine_base;
+  logic engine_storing;
+  logic engine_ram_req;
+  logic engine_ram_write;
+  state_word_index_t engine_ram_word;
+  state_word_t engine_ram_wdata;
+  logic engine_ram_grant;
+  state_word_t ram_rdata;
   logic engine_done;
   loop_ch_state_t engine_state;
   logic engine_align;
@@ -78,12 +89,21 @@ module mrl_loop
   assign engine_start = arb_r == A_LOAD && i_mbox_track[channel_r];
   assign init_use = init_pending_r[channel_r] && init_tag_r[channel_r] == i_mbox.tag;
 
+  // Only the run and lock flags come from flops, the rest of the state from the RAM
+  always_comb begin
+    engine_base = '0;
+    engine_base.started = started_r[channel_r];
+    engine_base.carrier_lock = carrier_lock_r[channel_r];
+    engine_base.code_lock = code_lock_r[channel_r];
+  end
+
   mrl_loop_engine u_engine (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_start       (engine_start),
       .i_dump        (i_mbox),
-      .i_state       (state_r[channel_r]),
+      .i_state       (engine_base),
+      .i_commit      (engine_commit),
       .i_profile     (i_cfg.profile[i_mbox.profile]),
       .i_init_use    (init_use),
       .i_init_carrier(init_carrier_r[channel_r]),
@@ -95,7 +115,14 @@ module mrl_loop
       .o_align       (engine_align),
       .o_push        (engine_push),
       .o_push_sign   (engine_push_sign),
-      .o_lock_lost   (engine_lock_lost)
+      .o_lock_lost   (engine_lock_lost),
+      .o_storing     (engine_storing),
+      .o_ram_req     (engine_ram_req),
+      .o_ram_write   (engine_ram_write),
+      .o_ram_word    (engine_ram_word),
+      .o_ram_wdata   (engine_ram_wdata),
+      .i_ram_grant   (engine_ram_grant),
+      .i_ram_rdata   (ram_rdata)
   );
 
   // Service sequence
@@ -124,7 +151,7 @@ module mrl_loop
           end
         end
         default: begin
-          if (engine_done) begin
+          if (!engine_busy) begin
             arb_r <= A_IDLE;
           end
         end
@@ -143,7 +170,7 @@ module mrl_loop
   assign o_mbox_pop = engine_start;
 
   // The run tag is checked again at the commit because the channel can go idle mid-service.
-  // Compare every channel's tag in parallel so the state write enables see no 16-to-1 multiplexer.
+  // Compare every channel's tag in parallel so the flag write enables see no 16-to-1 multiplexer.
   logic [NUM_CHANNELS-1:0] serving_r;
   logic [NUM_CHANNELS-1:0] commit_channel;
   logic commit;
@@ -164,16 +191,21 @@ module mrl_loop
   end
 
   assign commit = |commit_channel;
+  assign engine_commit = commit;
 
-  // Channel state and starting rates
+  // Run and lock flags and starting rates
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (!i_rst_n || i_went_idle[c]) begin
-        state_r[c] <= '0;
+        started_r[c] <= 1'b0;
+        carrier_lock_r[c] <= 1'b0;
+        code_lock_r[c] <= 1'b0;
         init_pending_r[c] <= 1'b0;
       end else begin
         if (commit_channel[c]) begin
-          state_r[c] <= engine_state;
+          started_r[c] <= 1'b1;
+          carrier_lock_r[c] <= engine_state.carrier_lock;
+          code_lock_r[c] <= engine_state.code_lock;
         end
         if (engine_start && channel_r == CHANNEL_W'(c) && init_use) begin
           init_pending_r[c] <= 1'b0;
@@ -194,17 +226,21 @@ module mrl_loop
   end
 
   // Update and loss-of-lock pulses
+  // The dump that decides bit sync sends its rate update and then, one cycle later, the alignment.
   logic upd_valid_r;
+  logic align_next_r;
   logic [NUM_CHANNELS-1:0] lock_lost_r;
   ch_upd_t upd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      upd_valid_r <= 1'b0;
-      lock_lost_r <= '0;
+      upd_valid_r  <= 1'b0;
+      align_next_r <= 1'b0;
+      lock_lost_r  <= '0;
     end else begin
-      upd_valid_r <= commit;
-      lock_lost_r <= '0;
+      upd_valid_r  <= commit || align_next_r;
+      align_next_r <= commit && engine_align;
+      lock_lost_r  <= '0;
       if (commit && engine_lock_lost) begin
         lock_lost_r[channel_r] <= 1'b1;
       end
@@ -213,13 +249,16 @@ module mrl_loop
 
   always_ff @(posedge i_clk) begin
     if (commit) begin
-      upd_r.kind <= engine_align ? UPD_ALIGN : UPD_RATES;
+      upd_r.kind <= UPD_RATES;
       upd_r.channel <= channel_r;
       upd_r.tag <= tag_r;
       upd_r.apply_index <= sample_index_r + SAMPLE_INDEX_W'(UPDATE_DELAY_SAMPLES);
       upd_r.code_step <= engine_state.code_step;
       upd_r.carrier_step <= engine_state.carrier_step;
-      upd_r.ms_offset <= engine_align ? engine_state.lead_bin : '0;
+      upd_r.ms_offset <= '0;
+    end else if (align_next_r) begin
+      upd_r.kind <= UPD_ALIGN;
+      upd_r.ms_offset <= engine_state.lead_bin;
     end
   end
 
@@ -246,29 +285,80 @@ module mrl_loop
       .o_overflow(o_bit_overflow)
   );
 
-  // Lock flags and status
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      o_code_lock[c] = state_r[c].code_lock;
-      o_carrier_lock[c] = state_r[c].carrier_lock;
+  // State RAM, status reads first
+  logic stat_read;
+  logic ram_enable;
+  logic ram_write;
+  logic [STATE_RAM_ADDR_W-1:0] ram_address;
+
+  assign stat_read = i_stat_req.valid && i_stat_req.item != STAT_RESERVED;
+  assign engine_ram_grant = engine_ram_req && !stat_read;
+  assign ram_enable = stat_read || engine_ram_req;
+  assign ram_write = !stat_read && engine_ram_write;
+  assign ram_address = stat_read ? {i_stat_req.channel, STATE_WORD_INDEX_W'(i_stat_req.item)}
+                                 : {channel_r, engine_ram_word};
+
+  mrl_ram_1p #(
+      .DEPTH(STATE_RAM_DEPTH),
+      .WIDTH(STATE_WORD_W)
+  ) u_state_ram (
+      .i_clk  (i_clk),
+      .i_en   (ram_enable),
+      .i_we   (ram_write),
+      .i_addr (ram_address),
+      .i_wdata(engine_ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  // Lock flags
+  assign o_code_lock = code_lock_r;
+  assign o_carrier_lock = carrier_lock_r;
+
+  // Status read, answered in the next cycle and held until the next request.
+  // During a write-back the RAM still holds words of the old state, so a read of the channel
+  // being written takes its word from the engine instead.
+  state_image_t engine_image;
+  logic stat_answer_r;
+  loop_stat_item_e stat_item_r;
+  logic stat_started_r;
+  logic stat_carrier_lock_r;
+  logic stat_code_lock_r;
+  logic stat_bypass_r;
+  state_word_t stat_bypass_word_r;
+  state_word_t stat_word;
+  logic [31:0] stat_value;
+  logic [31:0] stat_hold_r;
+
+  assign engine_image = pack_state(engine_state);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_answer_r <= 1'b0;
+      stat_hold_r   <= '0;
+    end else begin
+      stat_answer_r <= i_stat_req.valid;
+      if (stat_answer_r) begin
+        stat_hold_r <= stat_value;
+      end
     end
   end
 
-  // The status shows only part of the loop state
-  /* verilator lint_off UNUSEDSIGNAL */
-  loop_ch_state_t stat_state;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign stat_state = state_r[i_stat_channel];
-  assign o_stat.carrier_lock = stat_state.carrier_lock;
-  assign o_stat.code_lock = stat_state.code_lock;
-  assign o_stat.bitsync_done = stat_state.align_sent;
-  assign o_stat.bitsync_bin = stat_state.lead_bin;
-  assign o_stat.lock_sum = stat_state.lock_sum;
-  assign o_stat.cn0_sum = stat_state.cn0_sum;
-  assign o_stat.prompt_i = stat_state.prev_i;
-  assign o_stat.prompt_q = stat_state.prev_q;
-  assign o_stat.carrier_step = stat_state.carrier_step;
-  assign o_stat.code_step = stat_state.code_step;
+  always_ff @(posedge i_clk) begin
+    if (i_stat_req.valid) begin
+      stat_item_r <= i_stat_req.item;
+      stat_started_r <= started_r[i_stat_req.channel];
+      stat_carrier_lock_r <= carrier_lock_r[i_stat_req.channel];
+      stat_code_lock_r <= code_lock_r[i_stat_req.channel];
+      stat_bypass_r <= engine_storing && channel_r == i_stat_req.channel;
+      stat_bypass_word_r <= engine_image[i_stat_req.item];
+    end
+  end
+
+  assign stat_word = stat_bypass_r ? stat_bypass_word_r : ram_rdata;
+  assign stat_value = stat_started_r ? status_value(
+      stat_item_r, stat_word, stat_carrier_lock_r, stat_code_lock_r
+  ) : '0;
+  assign o_stat = stat_answer_r ? stat_value : stat_hold_r;
 
 `ifndef SYNTHESIS
   // Channel went idle during the service
@@ -288,6 +378,10 @@ module mrl_loop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mbox_pop |-> i_mbox.mode == MODE_TRACK);
   a_one_in_service :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_start |-> !engine_busy);
+  a_ram_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stat_read |-> !engine_ram_grant);
+  a_store_single_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) engine_storing |-> arb_r == A_SERVE);
   a_no_write_after_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_seen_r |-> !commit);
 `endif

@@ -5,31 +5,43 @@ module mrl_loop_engine
   import mrl_loop_pkg::*;
   import mrl_loop_math_pkg::*;
 (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_start,
-    input  dump_t                      i_dump,
-    input  loop_ch_state_t             i_state,
-    input  loop_profile_t              i_profile,
-    input  logic                       i_init_use,
-    input  logic signed    [NCO_W-1:0] i_init_carrier,
-    input  logic           [NCO_W-1:0] i_init_code,
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_start,
+    input  dump_t                         i_dump,
+    input  loop_ch_state_t                i_state,
+    input  logic                          i_commit,
+    input  loop_profile_t                 i_profile,
+    input  logic                          i_init_use,
+    input  logic signed       [NCO_W-1:0] i_init_carrier,
+    input  logic              [NCO_W-1:0] i_init_code,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  loop_cfg_t                  i_cfg,
+    input  loop_cfg_t                     i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       o_busy,
-    output logic                       o_done,
-    output loop_ch_state_t             o_state,
-    output logic                       o_align,
-    output logic                       o_push,
-    output logic                       o_push_sign,
-    output logic                       o_lock_lost
+    output logic                          o_busy,
+    output logic                          o_done,
+    output loop_ch_state_t                o_state,
+    output logic                          o_align,
+    output logic                          o_push,
+    output logic                          o_push_sign,
+    output logic                          o_lock_lost,
+    output logic                          o_storing,
+    output logic                          o_ram_req,
+    output logic                          o_ram_write,
+    output state_word_index_t             o_ram_word,
+    output state_word_t                   o_ram_wdata,
+    input  logic                          i_ram_grant,
+    input  state_word_t                   i_ram_rdata
 );
 
   localparam logic signed [WIDE_W-1:0] NOMINAL_STEP = WIDE_W'($signed({1'b0, CODE_STEP_NOMINAL}));
 
   loop_step_e step_r;
   logic [2:0] issue_r;
+  state_word_index_t word_r;
+  logic read_back_r;
+  state_word_index_t read_word_r;
+  logic init_use_r;
 
   // The tag, mode, bit count, sample index and dump length of a profile are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -255,6 +267,12 @@ module mrl_loop_engine
   assign lock_window = i_cfg.lock_window == '0 ? WINDOW_W'(1) : i_cfg.lock_window;
   assign cn0_window  = i_cfg.cn0_window == '0 ? WINDOW_W'(1) : i_cfg.cn0_window;
 
+  // A flag that is set is judged against the lose threshold, a clear one against the declare threshold
+  logic signed [THRESHOLD_W-1:0] lock_threshold;
+  logic [THRESHOLD_W-1:0] cn0_threshold;
+  assign lock_threshold = state_r.carrier_lock ? i_cfg.lock_lose : i_cfg.lock_threshold;
+  assign cn0_threshold  = state_r.code_lock ? i_cfg.cn0_lose : i_cfg.cn0_threshold;
+
   // Operands of the shared units
   mrl_loop_operands u_operands (
       .i_clk           (i_clk),
@@ -274,8 +292,8 @@ module mrl_loop_engine
       .i_ep            (ep_r),
       .i_ef            (ef_r),
       .i_ec            (ec_r),
-      .i_lock_threshold(i_cfg.lock_threshold),
-      .i_cn0_threshold (i_cfg.cn0_threshold),
+      .i_lock_threshold(lock_threshold),
+      .i_cn0_threshold (cn0_threshold),
       .i_lock_window   (lock_window),
       .i_cn0_window    (cn0_window),
       .i_cordic_done   (cordic_done),
@@ -360,11 +378,44 @@ module mrl_loop_engine
     end
   end
 
+  // State RAM words, read at the start of a service and written back after its commit
+  state_image_t image;
+  state_image_t image_loaded;
+  state_word_t  read_word;
+
+  assign image = pack_state(state_r);
+  assign read_word = state_r.started ? i_ram_rdata : '0;
+
+  always_comb begin
+    image_loaded = image;
+    image_loaded[read_word_r] = read_word;
+  end
+
+  assign o_ram_req = (step_r == S_LOAD && word_r != STATE_WORD_INDEX_W'(STATE_WORDS))
+                   || step_r == S_STORE;
+  assign o_ram_write = step_r == S_STORE;
+  assign o_storing = step_r == S_STORE;
+  assign o_ram_word = word_r;
+  assign o_ram_wdata = image[word_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_back_r <= 1'b0;
+    end else begin
+      read_back_r <= o_ram_req && i_ram_grant && !o_ram_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_word_r <= word_r;
+  end
+
   // Sequencer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r <= S_IDLE;
       issue_r <= '0;
+      word_r <= '0;
       div_started_r <= 1'b0;
       done_r <= 1'b0;
     end else begin
@@ -382,7 +433,22 @@ module mrl_loop_engine
             push_sign_r <= 1'b0;
             lock_lost_r <= 1'b0;
             issue_r <= '0;
-            step_r <= i_init_use ? S_INIT_ISSUE : S_RESTART;
+            init_use_r <= i_init_use;
+            word_r <= '0;
+            step_r <= S_LOAD;
+          end
+        end
+
+        // Channel state from the RAM, one word a cycle when granted
+        S_LOAD: begin
+          if (o_ram_req && i_ram_grant) begin
+            word_r <= word_r + 1'b1;
+          end
+          if (read_back_r) begin
+            state_r <= unpack_state(image_loaded, state_r);
+            if (read_word_r == STATE_WORD_INDEX_W'(STATE_WORDS - 1)) begin
+              step_r <= init_use_r ? S_INIT_ISSUE : S_RESTART;
+            end
           end
         end
 
@@ -612,7 +678,21 @@ module mrl_loop_engine
         end
         S_DONE: begin
           done_r <= 1'b1;
-          step_r <= S_IDLE;
+          step_r <= S_DECIDE;
+        end
+
+        // Write back only a committed service
+        S_DECIDE: begin
+          word_r <= '0;
+          step_r <= i_commit ? S_STORE : S_IDLE;
+        end
+        S_STORE: begin
+          if (i_ram_grant) begin
+            word_r <= word_r + 1'b1;
+            if (word_r == STATE_WORD_INDEX_W'(STATE_WORDS - 1)) begin
+              step_r <= S_IDLE;
+            end
+          end
         end
         default: step_r <= S_IDLE;
       endcase
@@ -645,6 +725,11 @@ module mrl_loop_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
   a_cordic_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cordic_start |-> !cordic_busy);
+  a_store_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_r == S_DECIDE && i_commit |=> step_r == S_STORE);
+  a_read_in_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_back_r |-> step_r == S_LOAD);
   a_service_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) service_cycles_r <= 9'd255);
 `endif

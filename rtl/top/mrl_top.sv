@@ -98,8 +98,8 @@ module mrl_top
   logic                                             loop_upd_valid;
   ch_upd_t                                          loop_upd;
   logic           [NUM_CHANNELS-1:0]                lock_lost;
-  channel_t                                         stat_channel;
-  loop_ch_stat_t                                    loop_stat;
+  loop_stat_req_t                                   stat_req;
+  logic           [            31:0]                loop_stat;
   logic                                             bit_pop;
   logic                                             bit_flush;
   logic                                             bit_valid;
@@ -254,7 +254,7 @@ module mrl_top
       .o_code_lock   (code_lock),
       .o_carrier_lock(carrier_lock),
       .o_lock_lost   (lock_lost),
-      .i_stat_channel(stat_channel),
+      .i_stat_req    (stat_req),
       .o_stat        (loop_stat),
       .i_bit_pop     (bit_pop),
       .i_bit_flush   (bit_flush),
@@ -339,7 +339,7 @@ module mrl_top
       .i_latch_rd_data   (latch_rd_data),
       .o_loop_cfg        (loop_cfg),
       .i_lock_lost       (lock_lost),
-      .o_stat_channel    (stat_channel),
+      .o_stat_req        (stat_req),
       .i_stat            (loop_stat),
       .o_bit_pop         (bit_pop),
       .o_bit_flush       (bit_flush),
