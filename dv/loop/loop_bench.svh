@@ -61,8 +61,8 @@ class LoopBench;
   logic [NUM_CHANNELS-1:0] ever_lost;
   int lock_lost_count;
 
-  // Status reads: one request in about two cycles, half of them to the channel in service, and
-  // the answer checked in the next cycle and every cycle after until the next request
+  // Status reads: one request in about two cycles, reset included, half of them to the channel in
+  // service, and the answer checked in the next cycle and every cycle after until the next request
   LoopRng stat_rng;
   bit stat_enable;
   bit stat_forced;
@@ -322,7 +322,7 @@ class LoopBench;
     if (stat_forced) begin
       vif.stat_req = stat_force;
       stat_forced = 0;
-    end else if (stat_enable && !in_reset && stat_rng.below(2) == 0) begin
+    end else if (stat_enable && stat_rng.below(2) == 0) begin
       vif.stat_req.valid = 1'b1;
       vif.stat_req.channel = stat_rng.below(2) == 0 ? channel_t'(last_served) :
           channel_t'(stat_rng.below(NUM_CHANNELS));

@@ -697,6 +697,10 @@ task test_reset();
     init.code_step = NCO_W'(268435456 + LoopModel::aid(longint'(init.carrier_step)));
     init_queue.push_back(init);
   end
+  stat_forced = 1;
+  stat_force.valid = 1'b1;
+  stat_force.channel = channel_t'(0);
+  stat_force.item = STAT_FLAGS;
   $display("  loop.reset: released with %0d dumps pending", pending_count());
   tick();
   warp = 1;
