@@ -492,7 +492,8 @@ are sent in the next cycle, or later if the handover unit sends its own starting
 cycle, which take precedence. A write of ``INIT_COMMIT`` or a START while rates are still queued is
 refused. ``BIT_FIFO_POP`` completes without a wait state. The loss-of-lock pulse of
 a channel sets its ``CH_LOCK_LOST`` bit and ``INT_STATUS.LOCK_LOST``. ``BIT_FIFO_INDEX`` and the
-per-channel status words follow the 64-bit and read rules of the APB section.
+per-channel status words follow the 64-bit and read rules of the APB section. The lock flags get
+hysteresis from ``LOSE_CONFIG``, whose thresholds apply while a flag is set.
 
 After reset every loop register reads 0, except the ``dump_ms`` field of each profile, which reads 1 in
 the shadow and in use, so a channel dumps every millisecond until you commit profiles.
@@ -566,6 +567,10 @@ Where two requests meet on one register or resource, the outcome is as follows.
   unless it is IDLE, which replaces the first.
 * A firmware command and a loop update to one channel: both are applied at their own samples. An
   update with a stale tag is dropped by the channel.
+* A read of a loop channel status register (``LOOP_CH_STATUS(c)`` to ``LOOP_CH_CODE_STEP(c)``) and a
+  dump of channel c in the loop engine: the read shows the channel as it stands in the setup cycle
+  of the read. It includes every dump whose update left the engine in that cycle or earlier, and no
+  dump that had not yet passed its commit cycle. The read never shows part of a dump.
 
 .. include:: interface/fe.rst
 

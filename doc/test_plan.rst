@@ -292,7 +292,9 @@ P and L sums that ``mrl_corr`` would dump, presents them in the track mailboxes,
 loop's ``UPD_RATES`` at ``apply_index`` and ``UPD_ALIGN`` at the first ms boundary at or after
 ``apply_index``. A reference model of the loop arithmetic, written from the specification
 *Tracking loop arithmetic* alone, predicts every update, lock flag, lock-lost pulse, status word
-and data bit, and the scoreboard compares them with the design in every cycle.
+and data bit, and the scoreboard compares them with the design in every cycle. The bench makes a status
+read in about every second cycle, half of them of the channel in service, and checks the answer
+from the next cycle until the next read.
 
 You run the whole suite with ``make test-loop``. It builds into ``build/loop`` and runs each test
 as its own simulation, two at a time, with a log per test in ``build/loop/<test>.log``. You can
@@ -416,10 +418,16 @@ bitsync              For dump lengths 1, 2, 4, 5, 10 and 20 ms: the alignment la
                      of the signal's bit edge, after alignment no dump covers more than 16
                      samples of a second data bit, and at least 50 data bits per length match
                      the signal's bits (one sign ambiguity per run) with end sample indices
-                     within 16 samples of the signal's edges.
+                     within 16 samples of the signal's edges. Each of the six alignments must
+                     follow a rate update that matches the model.
 bitsync_saturation   Alternating data at 33 dB-Hz with a threshold and margin of 255, so the
                      edge bin reaches 255 without alignment and must stay there while noise
                      fills the other bins.
+lock_hysteresis      One channel whose prompt sums are replaced by blocks of five dumps at 20
+                     and 24 degrees of phase error, with one-dump windows and the declare
+                     thresholds half-way between the two ratios. In 400 dumps each lock flag
+                     may rise once and must never fall, and no lock-lost pulse may come. Then
+                     20 dumps at 35 degrees must clear both flags.
 profile_change       Four channels locked at 42 dB-Hz. One moves from 1 ms to 20 ms dumps at
                      ms 1 of a bit and back at ms 13, and another moves to a third-order
                      profile at ms 7. No lock is lost on any channel.
@@ -441,8 +449,8 @@ service_bound        16 dumps on the same sample, in real time for 30 ms. Each d
 jitter               Use case 3, described above.
 ==================== ==========================================================================
 
-The last service-bound run measured at most 143 cycles from a pop to its update and at most
-2,320 cycles from a mailbox to its update.
+The last service-bound run (``make test-loop``) measured at most 178 cycles from a pop to its update
+and at most 3,109 cycles from a mailbox to its update.
 
 The suite needs about 140 s of processor time, which ``make test-loop`` spreads over two
 simulations at a time. The jitter test takes about 40 s, random 30 s, idle_restart and

@@ -22,14 +22,14 @@ Port                Dir   Description
 ``i_ch_status``     in    channel state from ``mrl_corr``, of which the run tag is used
 ``i_went_idle``     in    per-channel pulse, clears the channel's loop state
 ``o_upd_valid``     out   one-cycle pulse with ``o_upd``
-``o_upd``           out   scheduled update (``UPD_RATES`` or ``UPD_ALIGN``)
+``o_upd``           out   scheduled update (``UPD_RATES``, or ``UPD_ALIGN`` one cycle later)
 ``i_init_valid``    in    one-cycle pulse with ``i_init``
 ``i_init``          in    starting rates of a run (channel, tag, carrier and code step)
 ``o_code_lock``     out   C/N0 lock flag per channel
 ``o_carrier_lock``  out   phase lock flag per channel
 ``o_lock_lost``     out   per-channel pulse when a lock flag falls
-``i_stat_channel``  in    channel shown on ``o_stat``
-``o_stat``          out   status of ``i_stat_channel``, combinational
+``i_stat_req``      in    status read request (valid, channel, item), type ``loop_stat_req_t``
+``o_stat``          out   32-bit status register value, valid from the cycle after the request
 ``i_bit_pop``       in    removes the oldest data bit
 ``i_bit_flush``     in    empties the data-bit FIFO
 ``o_bit_valid``     out   the FIFO is not empty
@@ -51,9 +51,10 @@ Every write that results from a dump is decided in one commit cycle, the last cy
 service. In that cycle the dump's tag is compared with ``i_ch_status[ch].tag``. On a mismatch, or
 when ``i_went_idle[ch]`` is high in that cycle, nothing is written or sent, so a dump that was in
 service when its channel went idle cannot leak into the next run. Otherwise the channel's loop
-state, lock flags and status and the data-bit push are written at the clock edge that ends the
+state, lock flags and status and the data-bit push take effect at the clock edge that ends the
 commit cycle, and ``o_upd_valid``, ``o_upd`` and ``o_lock_lost`` are registered outputs asserted in
-the cycle after it. A testbench therefore sees the update together with the new flags, status and
+the cycle after it. The engine then spends up to 15 more cycles writing the state back, and it starts
+no other dump until it has finished. The 256-cycle bound covers this write-back. A testbench therefore sees the update together with the new flags, status and
 FIFO entry, and an ``i_went_idle`` pulse in that same cycle comes after the commit. The state is
 then cleared by the pulse, and ``mrl_corr`` drops the update by its stale tag. In the rest of this
 section, "the dump" means a dump that passes this check.
@@ -101,6 +102,8 @@ bit_ms              5      ms summed into the open bit
 
 Reset and ``i_went_idle[ch]`` set every field of the channel to zero, together with its status
 fields. When ``i_went_idle[ch]`` and the commit cycle of a dump of ch coincide, the clear wins.
+The state is kept in an SRAM without a reset value. Only ``started`` and the two lock flags are in
+flops, and a channel with ``started`` equal to 0 reads every stored field as zero.
 
 Starting rates
 --------------
@@ -215,9 +218,22 @@ Lock detectors
 
 Let ``WL = i_cfg.lock_window`` and ``WC = i_cfg.cn0_window``, each replaced by 1 when it is 0.
 
+Each detector has a declare threshold and a lose threshold. A flag that is 0 is judged against the
+declare threshold, and a flag that is 1 against the lose threshold:
+
+================ ====================== ========================== =====================
+Flag             Sum                    Declare threshold          Lose threshold
+================ ====================== ========================== =====================
+``carrier_lock`` ``lock_acc`` (signed)  ``i_cfg.lock_threshold``   ``i_cfg.lock_lose``
+``code_lock``    ``cn0_acc`` (unsigned) ``i_cfg.cn0_threshold``    ``i_cfg.cn0_lose``
+================ ====================== ========================== =====================
+
 Every dump adds r to ``lock_acc`` and 1 to ``lock_count``. When ``lock_count`` reaches WL, the new
-``carrier_lock`` is ``lock_acc >= i_cfg.lock_threshold * WL`` (signed), the status ``lock_sum``
-takes ``lock_acc``, and ``lock_acc`` and ``lock_count`` return to 0.
+``carrier_lock`` is ``lock_acc >= T * WL`` (signed), where T is ``i_cfg.lock_lose`` if
+``carrier_lock`` is 1 and ``i_cfg.lock_threshold`` otherwise. The status ``lock_sum`` takes
+``lock_acc``, and ``lock_acc`` and ``lock_count`` return to 0. A lose threshold below the declare
+threshold gives the flag hysteresis, so a signal whose window sums stay between the two thresholds
+changes the flag at most once. With equal thresholds the flag follows every window.
 
 The window closes only on the dump at which ``lock_count`` becomes equal to WL. If WL is lowered to
 the current ``lock_count`` or below during a window, the count runs on to 255, wraps to 0 and closes
@@ -227,9 +243,9 @@ counting dump pairs. Neither sum can overflow its 25 bits in such a window. A ch
 or dump length restarts both windows, so a profile change after the write avoids the long window.
 
 A dump with ``prev_valid`` equal to 1 adds mu to ``cn0_acc`` and 1 to ``cn0_count``. When
-``cn0_count`` reaches WC, the new ``code_lock`` is ``cn0_acc >= i_cfg.cn0_threshold * WC``
-(unsigned), the status ``cn0_sum`` takes ``cn0_acc``, and ``cn0_acc`` and ``cn0_count`` return
-to 0.
+``cn0_count`` reaches WC, the new ``code_lock`` is ``cn0_acc >= T * WC`` (unsigned), where T is
+``i_cfg.cn0_lose`` if ``code_lock`` is 1 and ``i_cfg.cn0_threshold`` otherwise. The status
+``cn0_sum`` takes ``cn0_acc``, and ``cn0_acc`` and ``cn0_count`` return to 0.
 
 ``o_lock_lost[ch]`` pulses with the update when either flag changes from 1 to 0. The channel
 stays in track, and only firmware takes it out. Both flags start at 0 in a new run.
@@ -287,8 +303,7 @@ again. When bin k goes from c to c + 1:
 
 After a counted change, the engine aligns the channel when ``lead_count >= bitsync_threshold`` and
 ``lead_count - second_count >= bitsync_margin``. It then sends ``UPD_ALIGN`` with
-``ms_offset = lead_bin`` instead of the dump's ``UPD_RATES``, and sets ``align_sent``. The
-filters still update their state in that dump, so the next rate update carries the result. The
+``ms_offset = lead_bin`` in the cycle after the dump's ``UPD_RATES``, and sets ``align_sent``. The
 channel's ``mrl_corr`` counter then makes the ms with the winning index the first ms of a bit.
 
 Data bits
@@ -314,10 +329,11 @@ entry count.
 Updates
 -------
 
-Each dump sends one update, with ``channel`` the dump's channel,
-``tag = dump.tag``, ``apply_index = dump.sample_index + 1024``, ``carrier_step = carrier`` and
-``code_step = code``. The kind is ``UPD_ALIGN`` (with ``ms_offset = lead_bin``) in the dump that
-decides bit sync, and ``UPD_RATES`` (with ``ms_offset = 0``) in every other dump.
+Every dump sends an ``UPD_RATES`` update with ``channel`` the dump's channel, ``tag = dump.tag``,
+``apply_index = dump.sample_index + 1024``, ``carrier_step = carrier``, ``code_step = code`` and
+``ms_offset = 0``. The dump that decides bit sync also sends an ``UPD_ALIGN`` update in the next
+cycle, with the same fields except ``ms_offset = lead_bin``. ``mrl_corr`` keeps rates and alignment
+in separate slots, so both apply at the same sample.
 
 End of service
 --------------
@@ -328,19 +344,31 @@ The commit also sets ``prev_i = IP``, ``prev_q = QP``, ``prev_valid = 1``,
 Status
 ------
 
-``o_stat`` (type ``loop_ch_stat_t``) shows for ``i_stat_channel``:
+A status read is a one-cycle request on ``i_stat_req`` with the channel and the item. ``o_stat``
+carries the answer from the next cycle on and holds it until the cycle after the next request, so
+the latency is exactly one cycle. The item numbers follow the channel status registers:
 
-============= =============================================================
-Field         Value
-============= =============================================================
-carrier_lock  ``carrier_lock``
-code_lock     ``code_lock``
-bitsync_done  ``align_sent``
-bitsync_bin   ``lead_bin``
-lock_sum      ``lock_acc`` of the last complete phase lock window
-cn0_sum       ``cn0_acc`` of the last complete C/N0 window
-prompt_i      IP of the last dump
-prompt_q      QP of the last dump
-carrier_step  ``carrier`` of the last dump
-code_step     ``code`` of the last dump
-============= =============================================================
+==== ======================= ===============================================================
+Item Name                    Value
+==== ======================= ===============================================================
+0    ``STAT_FLAGS``          ``carrier_lock`` (bit 0), ``code_lock`` (bit 1), ``align_sent``
+                             (bit 2), ``lead_bin`` (bits 12:8)
+1    ``STAT_LOCK_SUM``       ``lock_acc`` of the last complete phase lock window, sign-extended
+2    ``STAT_CN0_SUM``        ``cn0_acc`` of the last complete C/N0 window
+3    ``STAT_PROMPT_I``       IP of the last dump
+4    ``STAT_PROMPT_Q``       QP of the last dump
+5    ``STAT_CARRIER_STEP``   ``carrier`` of the last dump
+6    ``STAT_CODE_STEP``      ``code`` of the last dump
+7    ``STAT_RESERVED``       0
+==== ======================= ===============================================================
+
+The answer to a request made in cycle t shows the channel as it stands in cycle t. A dump whose
+update is on ``o_upd_valid`` in cycle t or earlier is included, and a dump whose commit cycle is t
+or later is not. This holds while the engine loads or writes back the same channel, because a
+request during the write-back takes the word from the engine. An ``i_went_idle`` pulse in cycle t
+is not seen by that request, and every later request of the channel returns 0 until its next
+commit.
+
+Status reads share the state RAM with the engine and take precedence, so each request except one
+for item 7 delays the engine's RAM access by one cycle. The register block makes at most one request
+per APB transfer, which is one in two cycles, and the service then stays within its 256 cycles.

@@ -36,6 +36,7 @@ Offset      Name                 Access Use
 0x0AC       INIT_CARRIER_STEP    RW     starting carrier step of a run
 0x0B0       INIT_CODE_STEP       RW     starting code step of a run
 0x0B4       INIT_COMMIT          W      hand the starting rates to one channel
+0x0C0       LOSE_CONFIG          RW     lose thresholds of both lock detectors
 0x100+0x20c CHc_STATUS           R      lock flags and bit sync of channel c (c = 0..15)
 0x104+0x20c CHc_LOCK_SUM         R      phase lock sum of the last window
 0x108+0x20c CHc_CN0_SUM          R      C/N0 ratio sum of the last window
@@ -46,6 +47,7 @@ Offset      Name                 Access Use
 =========== ==================== ====== ==================================================
 
 The region spans 0x000 to 0x2FF. The word at 0x11C+0x20c is reserved and reads as zero.
+Offsets 0x0B8 and 0x0BC are not mapped.
 
 Loop profiles
 -------------
@@ -86,14 +88,20 @@ These registers take effect on the write. They hold no shadow.
 Register       Bits  Field          Description
 ============== ===== ============== ===================================================
 LOCK_CONFIG    7:0   lock_window    dumps per phase lock window, 1 to 255
-LOCK_CONFIG    31:16 lock_threshold signed Q15 threshold of the mean phase lock ratio
+LOCK_CONFIG    31:16 lock_threshold signed Q15 threshold at which phase lock is declared
 CN0_CONFIG     7:0   cn0_window     dump pairs per C/N0 window, 1 to 255
-CN0_CONFIG     31:16 cn0_threshold  unsigned Q15 threshold of the mean power ratio
+CN0_CONFIG     31:16 cn0_threshold  unsigned Q15 threshold at which code lock is declared
+LOSE_CONFIG    15:0  lock_lose      signed Q15 threshold below which phase lock is lost
+LOSE_CONFIG    31:16 cn0_lose       unsigned Q15 threshold below which code lock is lost
 BITSYNC_CONFIG 7:0   threshold      sign changes the leading bin must reach, 1 to 255
 BITSYNC_CONFIG 15:8  margin         lead over the runner-up bin, 0 to 255
 ============== ===== ============== ===================================================
 
-A window length of 0 is treated as 1.
+A window length of 0 is treated as 1. Every field resets to 0. A flag that is clear is set when the
+mean ratio of a window reaches the declare threshold, and a flag that is set is cleared when the
+mean ratio falls below the lose threshold. You give the flags hysteresis by writing a lose threshold
+below the declare threshold. With the reset values, phase lock is lost only at a negative mean ratio
+and code lock is never lost, so you must write LOSE_CONFIG before you rely on loss of lock.
 
 Data-bit FIFO
 -------------
@@ -135,7 +143,11 @@ tracking run without starting rates begins from a carrier step of zero.
 Channel status
 --------------
 
-The register block drives ``i_stat_channel`` with c and reads ``o_stat`` in the same cycle.
+The register block requests the status word from ``mrl_loop`` in the setup phase of the read,
+with channel c and item ``(offset - 0x100 - 0x20c) / 4``, and returns ``o_stat`` in the access
+phase without a wait state. The word therefore shows the channel as it stands in the setup cycle.
+A dump whose update leaves the engine in the setup cycle or earlier is included, and a dump that
+has not passed its commit cycle is not.
 
 ============ ===== ============ ================================================================
 Register     Bits  Field        Description
