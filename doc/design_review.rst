@@ -199,6 +199,27 @@ fixed at its cause unless the last column says it is open.
      - None needed so far. The measured cold search takes 35.59 ms. With every PRN detected and the
        cross-correlation check on, it may pass 40 ms, which is listed in the known issues.
      - ``acq.cold_timing``
+   * - A channel whose phase lock or power ratio sat at its threshold changed its lock flag at almost
+       every window and raised a loss-of-lock interrupt each time, because each detector had one
+       threshold.
+     - medium
+     - Each detector has a declare and a lose threshold (``LOSE_CONFIG``). A flag that is set is
+       judged against the lose threshold, so window sums between the two thresholds change it at
+       most once.
+     - ``loop.lock_hysteresis``, ``loop.random``
+   * - The dump that decided bit sync sent ``UPD_ALIGN`` in place of its ``UPD_RATES``, so the
+       channel ran one more dump on the rates of the dump before.
+     - low
+     - Every track dump sends its rate update. The deciding dump sends the alignment in the next
+       cycle for the same sample, into the channel's separate alignment slot.
+     - ``loop.bitsync``, ``loop.random``
+   * - With the loop state in a single-port RAM written back after the commit, a status read of a
+       channel during its write-back would return a mix of old and new words.
+     - medium
+     - A status read of the channel being written back takes its word from the engine's state
+       register. Reads take the RAM before the engine, with a fixed latency of one cycle.
+     - ``make test-loop`` (every answer checked against the model, half of the reads aimed at the
+       channel in service)
    * - The cross-correlation check predicts the leak from a clean replica at exactly the frequency
        difference, which misses the observed leak at 10 ms coherent time, and a weak satellite's best
        cell can be a strong satellite's leak.

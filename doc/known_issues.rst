@@ -90,9 +90,11 @@ Missed or unmeasured targets
        one on the sources of an earlier state, not end to end in one call.
    * - Area
      - The design synthesizes to about 744,000 cells with 80,278 flops. The FFT twiddle tables are
-       logic (about 125,000 cells), and the acquisition result table (8,032 bits) and the loop channel
-       state (10,672 bits) are flops, which passes the flow only with its memory limit raised to
-       16,384 bits. Moving these into ROM and SRAM behind the wrappers is open.
+       logic (about 125,000 cells), and the acquisition result table (8,032 bits) is flops, which
+       passes the flow only with its memory limit raised to 16,384 bits. Moving these into ROM and
+       SRAM behind the wrappers is open. The loop channel state was a 10,672-bit flop array in that
+       run and has since moved into an SRAM macro, and the full design has not been synthesized
+       again.
    * - Layout (``make pnr``)
      - Not built or run. At this size the layout must run unit by unit or at reduced size.
    * - Coverage cover points
@@ -122,11 +124,10 @@ Weaknesses and untested paths
        tested.
    * - Acquisition status fields
      - ``detected_count``, ``phase``, ``prn`` and ``bin`` are not checked against a model.
-   * - Bit-sync dump
-     - The dump that decides bit sync sends the alignment without a rate update, so the rates follow
-       one dump later.
-   * - Lock flags
-     - One threshold each and no hysteresis, so they can chatter near the threshold.
+   * - Lock lose thresholds after reset
+     - ``LOOP_LOSE_CONFIG`` resets to 0, so code lock is never lost and phase lock is lost only at a
+       negative mean ratio until firmware writes it. The end-to-end bench does not write it, and the
+       top-level bench neither writes nor reads it. The loop bench drives both thresholds directly.
    * - Handover requests
      - Served one at a time. A second request is refused with START_BUSY for about 200 cycles.
    * - Handover power threshold
