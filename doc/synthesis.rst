@@ -56,8 +56,8 @@ Two settings depart from the defaults:
   internal assertion in ``fsm_extract`` for this design, and the hierarchical flow runs the FSM pass
   without the ``SYNTH_ARGS`` options. State registers therefore keep the encoding of the RTL.
 * ``SYNTH_MEMORY_MAX_BITS`` is 16,384 instead of 4,096. The FFT twiddle tables (512 × 31 bits each)
-  are constant and become logic. The same limit admits two flop arrays that would otherwise be
-  refused, which are listed under the open issues below.
+  are constant and become logic. The same limit admits the acquisition result table, a flop array
+  that would otherwise be refused and is listed under the open issues below.
 
 Constraints
 -----------
@@ -313,9 +313,63 @@ Each entry below comes from the buffered timing. No other endpoint has a setup s
        the two ports, so the path gets only the 4.887 ns left between the input and output budgets.
      - Register the read data and take one wait state through ``o_pready``.
 
-Outside timing, ``mrl_loop`` keeps its channel state in a 16 × 667 flop array (10,672 bits) and
-``mrl_acq_results`` keeps its table in a 32 × 251 flop array (8,032 bits). Both are above the
-4,096-bit limit of the flow and pass only because of the raised ``SYNTH_MEMORY_MAX_BITS``.
+Outside timing, ``mrl_acq_results`` keeps its table in a 32 × 251 flop array (8,032 bits), which is
+above the 4,096-bit limit of the flow and passes only because of the raised
+``SYNTH_MEMORY_MAX_BITS``. The figures above were measured while ``mrl_loop`` still kept its channel
+state in a 16 × 667 flop array (10,672 bits). That array is now an SRAM macro, as the next section
+shows.
 
 Hold at the macro inputs fails by up to 0.728 ns before clock tree synthesis (for example
 ``A_DIN`` of the ``u_acq.u_spectrum`` code RAM), as explained above.
+
+Loop engine alone
+-----------------
+
+``mrl_loop`` is synthesized on its own with the flow's synthesis step and the same
+``syn/config.mk``, with ``DESIGN_NAME`` and ``VERILOG_FILES`` replaced on the command line. The
+flow defines ``SYNTHESIS``, so ``mrl_ram_1p`` places the IHP macro. You run it from the repository
+with::
+
+   mkdir -p build/synth_loop
+   TMPDIR=/tmp make -C build/synth_loop -f $FLOW_HOME/Makefile \
+       DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/synth_loop \
+       DESIGN_NAME=mrl_loop DESIGN_NICKNAME=mrl_loop \
+       VERILOG_FILES="$(sed "s|^|$PWD/|" rtl/loop/mrl_loop.f | tr '\n' ' ')" synth
+
+The statistics are in ``build/synth_loop/reports/ihp-sg13g2/mrl_loop/base/synth_stat.txt``. The
+flop version was synthesized in the same way from the sources before the change, with the four RAM
+wrapper files added in front of its file list. Only synthesis was run, no timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Figure
+     - Channel state in flops
+     - Channel state in SRAM
+   * - Cells, whole ``mrl_loop``
+     - 156,033
+     - 64,551
+   * - Flops
+     - 17,890
+     - 7,349
+   * - Cell area, whole ``mrl_loop`` (mm²)
+     - 2.308
+     - 1.003
+   * - SRAM macros
+     - none
+     - one ``RM_IHPSG13_1P_256x48_c2_bm_bist`` (0.071 mm²)
+   * - Cells of the ``mrl_loop`` module itself
+     - 99,598
+     - 5,965
+   * - Cells of ``mrl_loop_engine`` (with its submodules)
+     - 48,953
+     - 51,098
+
+The engine grows by about 2,100 cells for the word multiplexers of the load and the write-back.
+
+The 32-entry data-bit FIFO (2,208 bits) stays in flops and takes 7,485 cells (0.188 mm²). The
+narrowest IHP dual-port macros hold 64 words, so the FIFO would take three 64-word macros (at least
+0.145 mm² by their datasheet areas, half of it unused) plus a registered output stage to keep its
+combinational head. The saving is under 0.04 mm², and each macro adds a placement blockage and
+power-grid straps, so the FIFO is kept in flops. It is below the 4,096-bit limit of the flow.
