@@ -50,6 +50,7 @@ package mrl_corr_env_pkg;
     bit                 [15:0] carrier_lock;
     scheduled_update_t         scheduled         [$ ];
     ch_cmd_t                   directed          [$ ];
+    ch_cmd_t                   directed_ffe      [$ ];
     ch_upd_t                   directed_updates  [$ ];
 
     // Latch reader
@@ -113,6 +114,7 @@ package mrl_corr_env_pkg;
       carrier_lock = '0;
       scheduled.delete();
       directed.delete();
+      directed_ffe.delete();
       directed_updates.delete();
       latch_phase = 0;
       latch_position = 0;
@@ -488,7 +490,11 @@ package mrl_corr_env_pkg;
         fw_command = random_command(ch);
         fw_valid   = fw_command.op == CMD_IDLE || !models[ch].cmd_valid;
       end
-      if (random_commands && rng.chance(command_per_mille)) begin
+      // Send directed handover commands in frame start cycles only
+      if (frame && directed_ffe.size() > 0) begin
+        ffe_command = directed_ffe.pop_front();
+        ffe_valid   = 1;
+      end else if (random_commands && rng.chance(command_per_mille)) begin
         int ch = rng.below(num_channels);
         ffe_command = random_command(ch);
         ffe_valid   = ffe_command.op == CMD_IDLE || !models[ch].cmd_valid;

@@ -180,6 +180,7 @@ package mrl_corr_model_pkg;
     int                     dumps_made;
     int                     updates_taken;
     int                     updates_dropped;
+    int                     commands_dropped;
     int                     aligns;
     int                     edge_profiles;
     int                     spacing_changes;
@@ -235,8 +236,12 @@ package mrl_corr_model_pkg;
       return chips[k] ? -1 : 1;
     endfunction
 
-    // Take a command into the slot
+    // Take a command into the slot, unless it is tagged for another run
     function void command_arrive(ch_cmd_t command);
+      if (command.tag_valid && command.tag != tag) begin
+        commands_dropped++;
+        return;
+      end
       if (command.op == CMD_IDLE || !cmd_valid) begin
         cmd_valid = 1;
         cmd = command;

@@ -393,6 +393,67 @@ module tb_corr
            ));
   endtask
 
+  // Restart a channel between a handover start and its weak verdict
+  task automatic test_stale_idle();
+    corr_env  env = new(bus, NUM_CHANNELS_P, NUM_LANES_P, "stale_idle", 64'd7);
+    int       target = 2 * NUM_LANES_P + 3;
+    ch_cmd_t  command;
+    ch_cmd_t  weak_idle;
+    run_tag_t handover_tag;
+    bit       restart_kept;
+    bit       late_kept;
+    bit       current_taken;
+
+    $display("corr.stale_idle: channel %0d is restarted under a handover while the others track",
+             target);
+    env.epochs = 1;
+    env.reset(4);
+    for (int ch = 0; ch < NUM_CHANNELS_P; ch++) begin
+      command = env.random_start(ch);
+      command.mode = ch == target ? MODE_ACQUIRE : MODE_TRACK;
+      command.start_index = 30;
+      env.directed.push_back(command);
+    end
+    env.run(20_000);
+    handover_tag = env.models[target].tag;
+    weak_idle = idle_command(target);
+    weak_idle.tag_valid = 1'b1;
+    weak_idle.tag = handover_tag;
+
+    // Send the weak verdict in the frame start that applies the firmware idle
+    env.directed.push_back(idle_command(target));
+    while (env.directed.size() > 0) env.step();
+    env.directed_ffe.push_back(weak_idle);
+    command = env.random_start(target);
+    command.mode = MODE_TRACK;
+    command.start_index = env.next_index + 40;
+    env.directed.push_back(command);
+    env.run(20_000);
+    restart_kept = env.models[target].running && env.models[target].commands_dropped == 1
+                   && bus.ch_status[target].mode == MODE_TRACK;
+    $display("corr.stale_idle: verdict in the idle's frame start dropped, new run kept: %0d",
+             restart_kept);
+
+    // Send the weak verdict long after the restart
+    env.directed_ffe.push_back(weak_idle);
+    env.run(20_000);
+    late_kept = env.models[target].running && env.models[target].commands_dropped == 2
+                && bus.ch_status[target].mode == MODE_TRACK;
+    $display("corr.stale_idle: verdict after the restart dropped, new run kept: %0d", late_kept);
+
+    // Send an idle tagged with the current run
+    weak_idle.tag = env.models[target].tag;
+    env.directed_ffe.push_back(weak_idle);
+    env.run(200);
+    current_taken = env.models[target].mode == MODE_IDLE && bus.ch_status[target].mode == MODE_IDLE;
+    $display("corr.stale_idle: idle tagged with the current run taken: %0d", current_taken);
+    env.drain();
+    $display("corr.stale_idle: %0d dumps checked, %0d errors", env.dumps_checked, env.errors);
+    report("stale_idle", env.errors == 0 && restart_kept && late_kept && current_taken, $sformatf(
+           "%0d errors, restart case %0d, late case %0d, current case %0d", env.errors,
+           restart_kept, late_kept, current_taken));
+  endtask
+
   // Early minus late against a band-limited code near zero Doppler
   task automatic test_sweep();
     localparam int POINTS = 64;
@@ -550,6 +611,7 @@ module tb_corr
       test_codes();
       test_sweep();
       test_restart();
+      test_stale_idle();
     end
     test_bit_sync();
     test_random(64'd1234, (NUM_CHANNELS_P == NUM_CHANNELS) ? 400_000 : 800_000);

@@ -61,6 +61,9 @@ module mrl_corr_channel
   logic        [WINDOW_W-1:0] start_window;
   logic                       went_idle_r;
 
+  run_tag_t                   current_tag;
+  logic                       fw_current;
+  logic                       ffe_current;
   logic                       fw_hit;
   logic                       ffe_hit;
   logic                       incoming_valid;
@@ -79,9 +82,17 @@ module mrl_corr_channel
   ch_upd_t                    upd;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Drop tagged commands of an earlier run
+  // In a frame start cycle the slot can change the tag, so the tag after the slot is used.
+  assign current_tag = i_frame_start ? state_cmd.tag : state_r.tag;
+  assign fw_current = !i_fw_cmd.tag_valid || i_fw_cmd.tag == current_tag;
+  assign ffe_current = !i_ffe_cmd.tag_valid || i_ffe_cmd.tag == current_tag;
+
   // Pick this channel's command, idle first
-  assign fw_hit  = i_fw_cmd_valid && i_fw_cmd.channel == CHANNEL && i_fw_cmd.op != CMD_NONE;
-  assign ffe_hit = i_ffe_cmd_valid && i_ffe_cmd.channel == CHANNEL && i_ffe_cmd.op != CMD_NONE;
+  assign fw_hit = i_fw_cmd_valid && i_fw_cmd.channel == CHANNEL && i_fw_cmd.op != CMD_NONE
+                  && fw_current;
+  assign ffe_hit = i_ffe_cmd_valid && i_ffe_cmd.channel == CHANNEL && i_ffe_cmd.op != CMD_NONE
+                   && ffe_current;
 
   always_comb begin
     incoming_valid = fw_hit || ffe_hit;
@@ -361,6 +372,10 @@ module mrl_corr_channel
 
   a_no_dump_into_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_meta_write && pending_r));
+
+  a_slot_tag_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_valid_r && cmd_r.tag_valid |-> cmd_r.tag == state_r.tag);
 
   a_commands_not_colliding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

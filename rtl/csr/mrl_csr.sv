@@ -342,6 +342,8 @@ module mrl_csr
   always_comb begin
     o_cmd.op = ch_cmd_op_e'(issue_op);
     o_cmd.channel = issue_channel;
+    o_cmd.tag_valid = 1'b0;
+    o_cmd.tag = '0;
     o_cmd.mode = ch_mode_e'(cmd_config_r[1:0]);
     o_cmd.g2_seed = cmd_seed_r;
     o_cmd.start_index = cmd_start_r;

@@ -188,6 +188,8 @@ module mrl_ffe
       o_cmd = '0;
       o_cmd.op = CMD_IDLE;
       o_cmd.channel = commit_channel;
+      o_cmd.tag_valid = 1'b1;
+      o_cmd.tag = commit_tag;
     end else if (start_issue) begin
       o_cmd_valid = 1'b1;
     end

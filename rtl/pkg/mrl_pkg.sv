@@ -99,9 +99,12 @@ package mrl_pkg;
     CMD_SPACING = 3'd5
   } ch_cmd_op_e;
 
+  // The channel drops a tagged command whose tag is not its current run tag.
   typedef struct packed {
     ch_cmd_op_e              op;
     channel_t                channel;
+    logic                    tag_valid;
+    run_tag_t                tag;
     ch_mode_e                mode;
     logic [G2_SEED_W-1:0]    g2_seed;
     sample_index_t           start_index;
