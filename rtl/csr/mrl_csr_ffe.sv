@@ -84,7 +84,7 @@ module mrl_csr_ffe
       spacing_r <= SPACING_HALF;
       profile_r <= '0;
       min_lead_r <= MIN_LEAD_RESET;
-      threshold_r <= '0;
+      threshold_r <= POWER_THRESHOLD_RESET;
     end else if (reg_write) begin
       case (i_reg_addr)
         ADDR_TARGET: begin

@@ -13,6 +13,9 @@ package mrl_ffe_pkg;
   localparam int POWER_THRESHOLD_W = 32;
   localparam int THRESHOLD_SHIFT = 16;
 
+  // Power threshold after reset, a quarter of the mean prompt power expected at 42 dB-Hz
+  localparam logic [POWER_THRESHOLD_W-1:0] POWER_THRESHOLD_RESET = 32'h0005_0000;
+
   // Fractional code phase of the acquisition peak, 1/256 of a 2.048 Msps sample
   localparam int PEAK_FRAC_W = 8;
   localparam int MAGNITUDE_W = 16;
