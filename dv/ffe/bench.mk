@@ -3,7 +3,7 @@
 
 FFE_BUILD := build/ffe
 FFE_TESTS := sweep_low sweep_high handover_rate idle_cancel bit_edge residual_200 code_wrap refusals weak \
-             many doppler_limit foreign_dumps reset late_start late_outcome
+             reset_threshold restart_weak many doppler_limit foreign_dumps reset late_start late_outcome
 FFE_BENCH_FILES := dv/ffe/ffe_if.sv dv/ffe/ffe_bench_pkg.sv dv/ffe/ffe_tb.sv
 
 .PHONY: test-ffe build-ffe

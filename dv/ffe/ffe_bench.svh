@@ -115,6 +115,7 @@ class FfeBench;
   bit last_accepted;
   longint release_cycle;
 
+  int stale_commands = 0;
   bit channels_dirty = 1;
   int most_epoch_steps = 0;
   int last_served = NUM_CHANNELS - 1;
@@ -232,9 +233,9 @@ class FfeBench;
     if (firmware_valid) firmware = firmware_queue.pop_front();
     if (firmware_valid || vif.cmd_valid || vif.upd_valid || vif.mbox_pop) channels_dirty = 1;
     if (vif.cmd_valid) take_command(vif.cmd, firmware_valid && firmware.channel == vif.cmd.channel
-                                    && firmware.op != CMD_IDLE);
+                                    && firmware.op != CMD_IDLE && vif.cmd.op != CMD_IDLE);
     if (firmware_valid && !(vif.cmd_valid && vif.cmd.channel == firmware.channel
-                            && vif.cmd.op == CMD_IDLE))
+                            && vif.cmd.op == CMD_IDLE && command_current(vif.cmd)))
       take_command(firmware, 0);
 
     // Serve the mailbox read port
@@ -263,9 +264,18 @@ class FfeBench;
     last_served = served;
   endfunction
 
+  // The channel drops a command tagged with another run, judged after this sample's slot
+  function bit command_current(ch_cmd_t cmd);
+    return !cmd.tag_valid || cmd.tag == channels[cmd.channel].tag;
+  endfunction
+
   function void take_command(ch_cmd_t cmd, bit lost);
     FfeChannel channel = channels[cmd.channel];
     if (lost) return;
+    if (!command_current(cmd)) begin
+      stale_commands++;
+      return;
+    end
     if (channel.slot_valid && cmd.op != CMD_IDLE && !strobe_now)
       error($sformatf("command to busy slot of channel %0d", cmd.channel));
     channel.slot_valid = 1;
@@ -492,6 +502,9 @@ class FfeBench;
       end
       check(!channels[ch].went_idle && !channels[ch].late_start,
             $sformatf("weak idle for channel %0d in its idle cycle", ch));
+      check(vif.cmd.tag_valid && vif.cmd.tag == run.tag,
+            $sformatf("weak idle for channel %0d carries tag %0d (valid %0b), run tag %0d", ch,
+                      vif.cmd.tag, vif.cmd.tag_valid, run.tag));
       check(cycle - run.fifth_cycle <= 2000, $sformatf("weak idle %0d cycles after the fifth sum",
                                                        cycle - run.fifth_cycle));
       finish_run(run, mrl_ffe_pkg::OUTCOME_WEAK);

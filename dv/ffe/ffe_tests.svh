@@ -5,6 +5,8 @@ class FfeTests;
   FfeRandom scene;
   string test_name;
   real lowest_correlation = 1.0;
+  int float_passed;
+  real error_sum;
 
   // Run the directed tests well above the detection level, so that a 20 Hz miss there points at
   // the arithmetic and not at a noise draw
@@ -124,6 +126,8 @@ class FfeTests;
       "code_wrap": code_wrap();
       "refusals": refusals();
       "weak": weak_signal();
+      "reset_threshold": reset_threshold();
+      "restart_weak": restart_weak();
       "idle_cancel": idle_cancel();
       "many": many();
       "doppler_limit": doppler_limit();
@@ -134,6 +138,28 @@ class FfeTests;
       default: $display("FAIL ffe.%s: no such test", name);
     endcase
   endtask
+
+  // Floating-point estimate from the same five sums, to separate the noise from the arithmetic
+  static function real float_error(FfeRun run);
+    real phase[5], difference[4], sorted[4], median, weighted, frequency;
+    foreach (phase[k]) phase[k] = $atan2(real'(run.sums[k].qp), real'(run.sums[k].ip));
+    foreach (difference[k]) begin
+      difference[k] = phase[k+1] - phase[k];
+      while (difference[k] > PI) difference[k] -= 2.0 * PI;
+      while (difference[k] <= -PI) difference[k] += 2.0 * PI;
+      sorted[k] = difference[k];
+    end
+    sorted.sort();
+    median = (sorted[1] + sorted[2]) / 2.0;
+    foreach (difference[k]) begin
+      if (difference[k] - median > PI / 2.0) difference[k] -= PI;
+      else if (difference[k] - median < -PI / 2.0) difference[k] += PI;
+    end
+    weighted = 2.0 * difference[0] + 3.0 * difference[1] + 3.0 * difference[2] + 2.0 * difference[3];
+    frequency = real'(run.entry.frequency) * 16.368e6 / 4294967296.0 + weighted / 10.0 / (2.0 * PI)
+        * 1000.0;
+    return frequency - run.signal.carrier * 16.368e6 / 4294967296.0;
+  endfunction
 
   // Run trials in batches of 16 channels and count those within 20 Hz
   task trials(real cn0, int count, output int passed, output real rms, output real worst);
@@ -146,6 +172,8 @@ class FfeTests;
     sum_square = 0.0;
     worst = 0.0;
     done_count = 0;
+    float_passed = 0;
+    error_sum = 0.0;
     while (done_count < count) begin
       batch = count - done_count > NUM_CHANNELS ? NUM_CHANNELS : count - done_count;
       bench.finished.delete();
@@ -160,7 +188,14 @@ class FfeTests;
         error = run.outcome == mrl_ffe_pkg::OUTCOME_DONE ? run.frequency_error : 1.0e6;
         if (error < 0.0) error = -error;
         if (error <= 20.0) passed++;
-        if (run.outcome == mrl_ffe_pkg::OUTCOME_DONE) sum_square += error * error;
+        if (run.outcome == mrl_ffe_pkg::OUTCOME_DONE) begin
+          sum_square += error * error;
+          error_sum += run.frequency_error;
+        end
+        if (run.signal != null && run.sums.size() == 5) begin
+          real reference = float_error(run);
+          if (reference <= 20.0 && reference >= -20.0) float_passed++;
+        end
         if (error > worst) worst = error;
         if (run.signal != null) begin
           real level = run.signal.correlation(run.expected_cmd, longint'(run.expected_cmd.start_index)
@@ -183,6 +218,8 @@ class FfeTests;
     $display("- lowest prompt correlation after the start %0.3f", lowest_correlation);
     $display("- figure: 42 dB-Hz, %0d of 100 within 20 Hz, rms %0.1f Hz, worst %0.1f Hz", passed,
              rms, worst);
+    $display("- mean error %0.2f Hz, floating-point estimate from the same sums %0d of 100 within 20 Hz",
+             error_sum / 100.0, float_passed);
     finish("handover_rate", passed >= 95, $sformatf("%0d of 100 trials within 20 Hz", passed));
   endtask
 
@@ -428,6 +465,130 @@ class FfeTests;
       if (run.outcome != (ch == 6 ? mrl_ffe_pkg::OUTCOME_WEAK : mrl_ffe_pkg::OUTCOME_DONE)) passed = 0;
     end
     finish("weak", passed, "noise-only handover did not fail or the strong one did not pass");
+  endtask
+
+  // Judge weak and normal handovers against the reset value of the power threshold
+  task reset_threshold();
+    mrl_acq_pkg::acq_result_t entry;
+    FfeSignal signal;
+    bit timed_out, passed;
+    real levels[4] = '{-200.0, 25.0, 42.0, 42.0};
+    mrl_ffe_pkg::ffe_outcome_e expected[4] = '{mrl_ffe_pkg::OUTCOME_WEAK, mrl_ffe_pkg::OUTCOME_WEAK,
+                                               mrl_ffe_pkg::OUTCOME_DONE, mrl_ffe_pkg::OUTCOME_DONE};
+    bench.cfg.power_threshold = mrl_ffe_pkg::POWER_THRESHOLD_RESET;
+    bench.finished.delete();
+    foreach (levels[k]) begin
+      signal = random_signal(levels[k], entry);
+      start(k + 7, k, 1024, signal, entry);
+    end
+    bench.wait_runs(800_000, timed_out);
+    bench.wait_cycles(20);
+    passed = !timed_out;
+    foreach (levels[k]) begin
+      FfeRun run = bench.runs[k];
+      bench.check_channel(k);
+      if (run == null) begin
+        passed = 0;
+        continue;
+      end
+      $display("- %s: mean power %0d against %0d, outcome %s", levels[k] < -100.0 ? "noise only"
+               : $sformatf("%0.0f dB-Hz", levels[k]), run.refined.power / 5,
+               longint'(bench.cfg.power_threshold) * 65536, run.outcome.name());
+      if (run.outcome != expected[k]) passed = 0;
+    end
+    finish("reset_threshold", passed, "an outcome differs from the expected weak, weak, done, done");
+  endtask
+
+  // Track-mode start that firmware sends to restart a channel
+  function ch_cmd_t firmware_start(int ch);
+    ch_cmd_t cmd = '0;
+    cmd.op = CMD_START;
+    cmd.channel = 4'(ch);
+    cmd.mode = MODE_TRACK;
+    cmd.g2_seed = g2_seed(5'(ch));
+    cmd.start_index = bench.next_sample + 40;
+    cmd.code_step = CODE_STEP_NOMINAL;
+    return cmd;
+  endfunction
+
+  // Restart channels by firmware around their weak verdicts
+  task restart_weak();
+    mrl_acq_pkg::acq_result_t entry;
+    FfeSignal signal;
+    bit timed_out, passed;
+    longint verdict, planned[NUM_CHANNELS], begin_cycle;
+    bit restarted[NUM_CHANNELS];
+    int hits, kept;
+    bench.cfg.power_threshold = '1;
+
+    // Measure the verdict delay on one channel
+    bench.finished.delete();
+    signal = random_signal(DIRECTED_CN0, entry);
+    start(0, 0, 1024, signal, entry);
+    bench.wait_runs(800_000, timed_out);
+    verdict = bench.runs[0].failed_due - 1 - bench.runs[0].fifth_cycle;
+    $display("- weak verdict %0d cycles after the fifth sum", verdict);
+    foreach (bench.runs[ch]) bench.runs[ch] = null;
+
+    // Start a handover on every channel
+    bench.finished.delete();
+    bench.wait_cycles(40);
+    foreach (planned[ch]) begin
+      signal = random_signal(DIRECTED_CN0, entry);
+      start(ch + 4, ch, 1024, signal, entry);
+      planned[ch] = -1;
+      restarted[ch] = 0;
+    end
+
+    // Let the firmware idle land on a frame start from two frames before to two after the verdict
+    // and send the new start in that frame start cycle, when the slot empties.
+    begin_cycle = bench.cycle;
+    while (bench.cycle - begin_cycle < 800_000) begin
+      bit open = 0;
+      foreach (planned[ch]) begin
+        FfeRun run = bench.runs[ch];
+        if (restarted[ch] || run == null) continue;
+        open = 1;
+        if (planned[ch] < 0 && run.judged) begin
+          planned[ch] = run.fifth_cycle + verdict + 5 * (ch % 5 - 2);
+          while (planned[ch] % 5 != bench.strobe_phase) planned[ch]++;
+        end
+        if (planned[ch] >= 0 && bench.cycle == planned[ch] - 1) begin
+          if (bench.firmware_queue.size() != 0) begin
+            planned[ch] += 5;
+            continue;
+          end
+          bench.idle_channel(ch);
+          bench.firmware(firmware_start(ch));
+          restarted[ch] = 1;
+        end
+      end
+      if (!open) break;
+      bench.wait_cycles(1);
+    end
+    bench.wait_runs(800_000, timed_out);
+    bench.wait_cycles(400);
+
+    // Every new run must be running in track, whatever the handover's outcome
+    hits = 0;
+    kept = 0;
+    foreach (planned[ch]) begin
+      FfeRun run = bench.runs[ch];
+      bit hit = run.outcome == mrl_ffe_pkg::OUTCOME_WEAK && run.failed_due - 1 == planned[ch];
+      bit running = bench.channels[ch].mode == MODE_TRACK && bench.channels[ch].running;
+      bench.check_channel(ch);
+      if (hit) hits++;
+      if (running) kept++;
+      $display("- channel %0d: idle applied %0d cycles after the verdict, outcome %s, new run %s", ch,
+               planned[ch] - (run.outcome == mrl_ffe_pkg::OUTCOME_WEAK ? run.failed_due - 1
+                              : run.fifth_cycle + verdict), run.outcome.name(),
+               running ? "running" : "lost");
+    end
+    $display("- %0d verdicts in the frame start of the idle, %0d of 16 new runs running, %0d stale commands dropped",
+             hits, kept, bench.stale_commands);
+    passed = !timed_out && kept == NUM_CHANNELS && hits > 0;
+    finish("restart_weak", passed, $sformatf("%0d of 16 new runs running, %0d verdicts in the idle's frame start",
+                                             kept, hits));
   endtask
 
   // Idle each channel a set number of cycles after its fifth sum, or after its second
