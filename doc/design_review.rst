@@ -205,3 +205,24 @@ fixed at its cause unless the last column says it is open.
      - high
      - Open, listed in the known issues.
      - ``acq.strong_xcorr``, ``acq.strong_with_weak``
+   * - A weak handover's ``CMD_IDLE`` carried no run tag. When its commit fell in the strobe cycle that
+       applied a firmware idle, the channel took it as current, and it won over the firmware start of
+       a new run sent in the same cycle, so the new run never started. In the correlator alone, an
+       old idle that arrived after a restart stopped the new run.
+     - high
+     - The command type carries a tag and a valid bit. The handover tags its idle with the run it
+       ends, and the channel drops a tagged command whose tag differs from its tag after the slot.
+     - ``corr.stale_idle``, ``ffe.restart_weak`` (both fail on the untagged design)
+   * - The handover power threshold reset to 0, which turned the weak-signal test off, so the handover
+       of a false detection would pass and switch a channel to track on noise.
+     - medium
+     - The threshold resets to 0x50000, a quarter of the mean prompt power expected at 42 dB-Hz. The
+       derivation is in the ``HO_POWER_THRESHOLD`` section of the handover registers.
+     - ``ffe.reset_threshold``
+   * - One resampler output in 128 sums 7 inputs instead of 8, so its amplitude is 1/8 lower than that
+       of the others and it enters the correlation with less weight.
+     - low
+     - None needed. The short output also holds 7/8 of the noise power, so unit weight is already the
+       matched weight, and scaling it by 8/7 would not gain. The specification budgets its cost at
+       0.01 dB against that scaling, and the measured worst case is 0.0017 dB.
+     - ``fe.resampler_loss``

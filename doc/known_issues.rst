@@ -16,10 +16,13 @@ Failing tests
    * - Test
      - Reason
    * - ``ffe.handover_rate``
-     - 94 of 100 handovers at 42 dB-Hz land within 20 Hz, against the requirement's 95. Every result
-       matches the reference model bit for bit. The spread of the five-sum estimator is about 8.9 Hz
-       at this level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed
-       gives 94 (RMS error 9.5 Hz).
+     - 94 of 100 handovers at 42 dB-Hz land within 20 Hz, against the requirement's 95, after a second
+       attempt. Every result matches the reference model bit for bit. The second attempt looked for
+       losses in the fixed-point path and found none: the mean error is −0.07 Hz, a floating-point
+       estimate from the same five sums also puts 94 of 100 within 20 Hz, and the prompt correlation
+       after the start is at least 0.997. The spread of the five-sum estimator is about 8.9 Hz at this
+       level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed gives 94
+       (RMS error 9.5 Hz).
    * - ``acq.strong_xcorr``
      - A 60 dB-Hz satellite leaks into PRN 14, which is reported. The cross-correlation check
        predicts the leak from a clean replica at exactly the frequency difference, and at T = 10 ms
@@ -76,7 +79,7 @@ Missed or unmeasured targets
    * - Target
      - Status
    * - Handover within 20 Hz in 95 of 100 trials at 42 dB-Hz
-     - Missed by one trial (94 of 100, ``ffe.handover_rate``), first attempt. The trials drive
+     - Missed by one trial (94 of 100, ``ffe.handover_rate``), second attempt. The trials drive
        ``mrl_ffe`` from modelled prompt sums without 2-bit quantization. The end-to-end bench saw 20
        handovers at 47 to 50 dB-Hz within 17 Hz.
    * - Cold search within 40 ms after the snapshot
@@ -129,20 +132,15 @@ Weaknesses and untested paths
      - One threshold each and no hysteresis, so they can chatter near the threshold.
    * - Handover requests
      - Served one at a time. A second request is refused with START_BUSY for about 200 cycles.
-   * - Handover power threshold
-     - Resets to 0, which disables the weak-signal test. No default has been calibrated.
-   * - Handover idle command
-     - The CMD_IDLE that the handover sends on a weak result carries no run tag, because the command
-       type has no tag field.
    * - Dual-port SRAM read of the word being written
      - The IHP dual-port macros leave it undefined, while the wrapper's model returns the old word. No
        design reads the word it writes in the same cycle (FFT delay lines, power RAM and FIFOs).
    * - Snapshot armed far ahead
      - A capture armed with a start index far in the future keeps the snapshot busy until that sample
        arrives, and only reset clears it.
-   * - Resampler
-     - One output in 128 sums 7 inputs instead of 8, so its amplitude is about 1/8 lower. The
-       divide-by-4 scaling assumes noise-dominated input.
+   * - Resampler scaling
+     - The divide-by-4 scaling of the resampler outputs assumes noise-dominated input. The loss check
+       of the short outputs (``fe.resampler_loss``) covers the sums before rounding and clipping.
    * - PPS pulse overlap
      - The rule that every reported edge rises on ``o_pps`` is checked by a simulation assertion, not
        by the PPS proof, which also does not reach an edge.

@@ -522,7 +522,10 @@ Every start command and update in these runs matched the model bit for bit, and 
 correlation after the start was at least 0.997 in every trial, so the miss is the spread of the
 estimator itself. Five 1 ms sums with weights 2, 3, 3, 2 give a standard deviation of about
 8.9 Hz at 42 dB-Hz, and 20 Hz is then 2.25 sigma, so about 2.5 of 100 trials are expected to
-miss it and six or more misses happen in roughly one run in twenty. ``sweep_low`` and
+miss it and six or more misses happen in roughly one run in twenty. A second attempt looked for
+bias and rounding in the fixed-point path: the mean error is −0.07 Hz, and a floating-point
+estimate from the same five sums (phases by ``atan2``, the same median flip and weights) also puts
+94 of 100 within 20 Hz, so the arithmetic loses nothing that could be recovered. ``sweep_low`` and
 ``sweep_high`` report their figures and fail only on a scoreboard error.
 
 Directed tests
@@ -533,50 +536,58 @@ estimate, so a miss points at the arithmetic rather than at a noise draw. The sc
 holds every start command to the bounds that the specification states for the epoch search (the
 first guess never past the epoch and at most 6 added periods).
 
-================= =====================================================================================
-Test              What it checks
-================= =====================================================================================
-``bit_edge``      A data bit edge on the epoch between sums k and k + 1 for k = 0 to 3, twice each.
-                  Every handover must end DONE within 20 Hz.
-``residual_200``  Residuals of +-190, +-195 and +-200 Hz, half of them with a bit edge. Every
-                  handover must end DONE within 20 Hz.
-``code_wrap``     Code epochs 0.2, 0.5 and 0.9 samples after the snapshot start and 0.05 to 0.8
-                  samples before the end of the period (peak index 0 after rounding, negative peak
-                  position). Three epochs placed exactly at N(u) + H (H = 1,024 twice and 64) with
-                  no code Doppler, for which the start index must be N(u) + H and the code phase 0.
-``refusals``      NOT_DETECTED (not valid, not detected), XCORR ahead of UNREFINED, UNREFINED,
-                  STALE at exactly 2^26 samples and for a snapshot after N(u), acceptance at
-                  2^26 - 1, START_BUSY in the cycle after an acceptance, CHANNEL_BUSY for a handover
-                  in progress (also with an undetected entry), a channel in track, an occupied
-                  command slot and the ``i_went_idle`` cycle. ``o_status.refusal`` must equal
-                  ``o_refusal`` in every request cycle.
-``weak``          Power threshold 273,000 with a noise-only channel, a 30 dB-Hz channel and a
-                  50 dB-Hz channel. The model's power test decides, and the first must end WEAK
-                  with ``CMD_IDLE`` and ``o_failed``, the strong one DONE. Two more handovers get a
-                  threshold set after their fifth sum, the largest that their power passes and the
-                  next one up, and must end DONE and WEAK.
-``idle_cancel``   Firmware idle right after the request, after the second sum and 0 to 200 cycles
-                  after the fifth sum, then a second round that idles 12 cycles before to 3 cycles
-                  after the measured update cycle. No update or idle may leave the unit in or after
-                  the idle cycle, the outcome must be CANCELLED or DONE, and a new handover on
-                  every channel must then match the model from its own five sums.
-``many``          Sixteen handovers that must start on the same sample, so their fifth sums arrive
-                  together. The status of every channel is checked while the sums come in, and
-                  every update must come within 2,000 cycles of its fifth sum.
-``doppler_limit`` Carrier steps of +-100,924,327 (the stated limit), 1,540 and 1,539 (either side of
-                  a code aid of 1), -1 and 0, on channels whose run tag wraps from 4,095 to 0.
-                  Every handover must end DONE within 20 Hz.
-``foreign_dumps`` Eight channels started in acquire mode by firmware beside eight handovers. Their
-                  dumps must be popped and dropped without a command or update, and the handovers
-                  must end DONE within 20 Hz.
-``reset``         Reset for 17 cycles with two handovers running, then a request in the first cycle
-                  after reset with a snapshot at the first sample index. Every output pulse must be
-                  low during reset, the status of every other channel must read zero after it, and
-                  the request must be accepted and end DONE within 20 Hz.
-``late_start``    H = 0 and an epoch exactly at N(u). The start reaches the channel after its start
-                  sample, and the handover must end LATE with ``o_failed``.
-``late_outcome``  The same with the unit's assertions switched off, to check the outcome.
-================= =====================================================================================
+=================== =====================================================================================
+Test                What it checks
+=================== =====================================================================================
+``bit_edge``        A data bit edge on the epoch between sums k and k + 1 for k = 0 to 3, twice each.
+                    Every handover must end DONE within 20 Hz.
+``residual_200``    Residuals of +-190, +-195 and +-200 Hz, half of them with a bit edge. Every
+                    handover must end DONE within 20 Hz.
+``code_wrap``       Code epochs 0.2, 0.5 and 0.9 samples after the snapshot start and 0.05 to 0.8
+                    samples before the end of the period (peak index 0 after rounding, negative peak
+                    position). Three epochs placed exactly at N(u) + H (H = 1,024 twice and 64) with
+                    no code Doppler, for which the start index must be N(u) + H and the code phase 0.
+``refusals``        NOT_DETECTED (not valid, not detected), XCORR ahead of UNREFINED, UNREFINED,
+                    STALE at exactly 2^26 samples and for a snapshot after N(u), acceptance at
+                    2^26 - 1, START_BUSY in the cycle after an acceptance, CHANNEL_BUSY for a handover
+                    in progress (also with an undetected entry), a channel in track, an occupied
+                    command slot and the ``i_went_idle`` cycle. ``o_status.refusal`` must equal
+                    ``o_refusal`` in every request cycle.
+``weak``            Power threshold 273,000 with a noise-only channel, a 30 dB-Hz channel and a
+                    50 dB-Hz channel. The model's power test decides, and the first must end WEAK
+                    with ``CMD_IDLE`` and ``o_failed``, the strong one DONE. Two more handovers get a
+                    threshold set after their fifth sum, the largest that their power passes and the
+                    next one up, and must end DONE and WEAK.
+``reset_threshold`` The reset value of the power threshold (0x50000) with a noise-only channel, a
+                    25 dB-Hz channel and two 42 dB-Hz channels. The first two must end WEAK and the
+                    others DONE, with every command and update as the model predicts.
+``restart_weak``    A threshold that fails every handover, and a firmware idle on each of the 16
+                    channels that is applied on a strobe from two frames before to two frames after its
+                    weak verdict, followed by a firmware start in track mode in that strobe cycle. The
+                    weak ``CMD_IDLE`` must carry the run's tag, at least one verdict must fall in the
+                    strobe cycle of the firmware idle, and every new run must be running at the end.
+``idle_cancel``     Firmware idle right after the request, after the second sum and 0 to 200 cycles
+                    after the fifth sum, then a second round that idles 12 cycles before to 3 cycles
+                    after the measured update cycle. No update or idle may leave the unit in or after
+                    the idle cycle, the outcome must be CANCELLED or DONE, and a new handover on
+                    every channel must then match the model from its own five sums.
+``many``            Sixteen handovers that must start on the same sample, so their fifth sums arrive
+                    together. The status of every channel is checked while the sums come in, and
+                    every update must come within 2,000 cycles of its fifth sum.
+``doppler_limit``   Carrier steps of +-100,924,327 (the stated limit), 1,540 and 1,539 (either side of
+                    a code aid of 1), -1 and 0, on channels whose run tag wraps from 4,095 to 0.
+                    Every handover must end DONE within 20 Hz.
+``foreign_dumps``   Eight channels started in acquire mode by firmware beside eight handovers. Their
+                    dumps must be popped and dropped without a command or update, and the handovers
+                    must end DONE within 20 Hz.
+``reset``           Reset for 17 cycles with two handovers running, then a request in the first cycle
+                    after reset with a snapshot at the first sample index. Every output pulse must be
+                    low during reset, the status of every other channel must read zero after it, and
+                    the request must be accepted and end DONE within 20 Hz.
+``late_start``      H = 0 and an epoch exactly at N(u). The start reaches the channel after its start
+                    sample, and the handover must end LATE with ``o_failed``.
+``late_outcome``    The same with the unit's assertions switched off, to check the outcome.
+=================== =====================================================================================
 
 Known failures
 --------------
@@ -587,6 +598,16 @@ Known failures
 the start command is sent after its start sample. The interface specification allows H below 64
 and states that the result is a late start with outcome LATE. ``late_outcome`` shows that the
 outcome and ``o_failed`` are otherwise correct.
+
+Resampler loss check
+====================
+
+``make test-fe`` runs ``dv/fe/resampler_loss.py``, a NumPy check of the resampler windows of the
+front end section. It correlates a noise-free PRN 1 code at 512 random delays through the windows
+as built, through the same windows with the 7-input outputs scaled by 8/7, and through ideal windows
+that split the inputs at the edges. ``fe.resampler_loss`` fails when, at any delay, the unscaled
+short outputs lose more than 0.01 dB against the scaled ones. Rounding and clipping are not part of
+the check.
 
 Acquisition unit bench
 ======================
@@ -814,7 +835,7 @@ Search                       T = 1 ms, N = 1, 21 bins at 1 kHz, centre 0, phase 
                              cross-correlation check enabled
 Detection                    ``detect_ratio`` 64 (2.0), ``guard_steps`` 4, ``xcorr_margin`` 32
 PRN mask (cold start)        the 5 present PRNs and 2 absent ones
-Handover                     ``HO_MIN_LEAD`` 1024 (reset value), ``HO_POWER_THRESHOLD`` 0
+Handover                     ``HO_MIN_LEAD`` 1024 and ``HO_POWER_THRESHOLD`` 0x50000 (reset values)
 Loop profile 0 (and 2, 3)    first-order PLL at 50 Hz, first-order FLL at 10 Hz, first-order DLL
                              at 2 Hz, dump length 1 ms (2 ms for profile 2)
 Loop profile 1               PLL 40 Hz, FLL 8 Hz, DLL 1 Hz, dump length 1 ms

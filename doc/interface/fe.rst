@@ -100,6 +100,27 @@ m = 8k − ⌊k/128⌋, except the outputs with k mod 128 = 127, which sum 7. Ex
 from every 16,368 inputs, and the mean position of the inputs of an 8-input output is
 S + 8k − ⌊k/128⌋ + 3.5.
 
+The 7-input outputs are not scaled. Such an output carries 7/8 of the signal of a full output but
+also 7/8 of its noise power, so in a correlation over the snapshot the unit weight is already the
+matched weight, and every input enters the correlation exactly once. Scaling it by 8/7 would add
+noise in the same proportion as signal and gain nothing. The specification budgets the cost of the
+unscaled short outputs at 0.01 dB of correlation signal-to-noise ratio against the same outputs
+scaled by 8/7, at every code delay. The check correlates a noise-free PRN 1 code at 512 random
+delays through the resampler windows with the acquisition replica and takes the best lag:
+
+============================================================ ============ ============
+Quantity (``make test-fe``, ``fe.resampler_loss``)             Mean         Worst
+============================================================ ============ ============
+Loss against a matched filter at the input rate               1.546 dB     2.497 dB
+Short outputs at unit weight against 8/7                      −0.0005 dB   0.0017 dB
+Whole-input windows against fractional windows                0.085 dB     0.112 dB
+============================================================ ============ ============
+
+The first row is the cost of integrating 8 inputs and correlating at two samples per chip, which
+any 2.048 Msps search pays. The last row compares the windows above with ideal windows that split
+the inputs at the edges, and it includes the short outputs. The rounding and clipping below act on
+every output alike and are not part of the check.
+
 The I and Q sums (each between −56 and +56) are scaled separately. For a sum v the output is
 ``r = sgn(v) · min(7, floor((abs(v) + 2) / 4))``. The sum is thus divided by 4, rounded half away
 from zero and clipped symmetrically to ±7. The division by 4 suits a noise-dominated input. For

@@ -19,7 +19,7 @@ Offset Name                  Access Reset      Use
 0x00   HO_TARGET             RW     0          PRN, channel, spacing and profile of the next handover
 0x04   HO_REQUEST            W      0          start a handover of the target
 0x08   HO_MIN_LEAD           RW     1024       minimum lead H of the start sample, in samples
-0x0C   HO_POWER_THRESHOLD    RW     0          mean prompt power threshold
+0x0C   HO_POWER_THRESHOLD    RW     0x50000    mean prompt power threshold
 0x10   HO_STATUS             R      0x30       start engine state and the refusal a request would get
 0x40   HO_CH_STATUS_0        R      0          handover status of channel 0, channel ``c`` at ``0x40 + 4c``
 ====== ===================== ====== ========== ==============================================
@@ -75,6 +75,33 @@ HO_POWER_THRESHOLD
 
 Bits 31:0 hold the threshold T. A handover fails when the five prompt powers sum to less than
 5·T·2^16, that is, when their mean is below T·2^16. A threshold of 0 disables the test.
+
+The reset value 0x50000 (327,680, ``mrl_ffe_pkg::POWER_THRESHOLD_RESET``) is a quarter of the mean
+prompt power expected at 42 dB-Hz, the detection level of the requirements, rounded down. It is
+derived for the real input format as follows:
+
+* A 2-bit sample takes the values ±1 and ±3. With the usual thresholds at about one standard
+  deviation, 68% of noise samples have magnitude 1 and 32% magnitude 3, so the mean square is
+  E[x²] = 0.68 + 0.32·9 ≈ 3.54. This quantizer costs a weak signal 0.55 dB (L = 0.88) against an
+  unquantized input.
+* Every entry of the local oscillator table has c² + s² = 5, in the front end and in the channel, so
+  the wiped sample has a squared magnitude of 25·x², or 12.5·x² per component on average.
+* The prompt replica is ±64 away from chip edges.
+* The noise variance of one component of a 1 ms prompt sum is then
+  σ² = 16,368 · 12.5 · 3.54 · 64² ≈ 2.97·10^9, and noise alone gives a mean power of
+  2σ² ≈ 5.93·10^9.
+* A signal adds 2σ²·(C/N0)·T·L with T = 1 ms. At 42 dB-Hz (C/N0 = 15,849) that is
+  5.93·10^9 · 13.96 ≈ 8.28·10^10, so the expected prompt power is about 8.87·10^10.
+* A quarter of that is 2.22·10^10, which is T·2^16 for T of about 338,600. The reset value rounds this
+  down to 0x50000, a mean power of 2.15·10^10.
+
+The reset threshold is 3.6 times the noise-only power, which a signal of about 34.7 dB-Hz reaches.
+The mean of five sums has a spread of about 16% at 42 dB-Hz, so a handover at the detection level
+fails the test only when its mean is more than four standard deviations low. A noise-only handover
+passes it with a chance below 1 in 10,000. Signal losses that are not counted here (a residual
+frequency of 100 Hz costs 0.14 dB and a code error of 0.2 input sample about 0.1 dB) use a small part
+of this margin. In the complex input format the noise power of a sample is about twice that of the
+real format, so you should double T there to keep the same ratio to the noise-only power.
 
 HO_STATUS
 ---------

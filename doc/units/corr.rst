@@ -31,6 +31,12 @@ marked running, and the late-start test compares the start index with the new in
 commands and starts change state only in the strobe cycle and visits only in the four cycles after
 it, the two never write a channel in the same cycle.
 
+A tagged command is compared with the channel's tag before it can enter the slot. In the strobe cycle
+the comparison uses the tag that the waiting command produces, which is available from the same
+combinational block that applies the slot. A handover idle that arrives in the cycle in which a
+firmware idle is applied is therefore dropped, and a firmware start sent in that cycle is taken.
+An assertion checks that a tagged command in the slot always matches the channel's tag.
+
 Visit stage
 -----------
 
@@ -93,7 +99,7 @@ The flop count follows from the RTL as listed below.
 Storage                                   Bits         Count
 ========================================= ============ ==============
 Channel state                             365          16
-Command slot                              216          16
+Command slot                              229          16
 Rate and align slots                      200          16
 Mailbox                                   318          16
 Latch record                              160          16
@@ -139,6 +145,11 @@ Test                  What it checks
                       every 1/1024 chip step
 ``corr.restart``      Idle and restart of one channel with a pending dump, a dump in the pipeline
                       and a scheduled update, while the other channels track
+``corr.stale_idle``   A channel in acquire mode is idled and restarted in track by firmware. The
+                      old run's tagged idle comes in the strobe cycle that applies the firmware
+                      idle, in which firmware also sends the new start, and again long after the
+                      restart. Both must be dropped and the new run must keep running. An idle
+                      tagged with the current run must be taken.
 ``corr.bit_sync_*``   Alignment, dumps of 2 to 20 ms and profile changes in the middle of a bit
 ``corr.random_*``     Random commands, updates, epochs, dump lengths and strobe spacing
 ``corr.reset_*``      Reset in the middle of traffic and a start in the first cycle after it

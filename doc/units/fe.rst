@@ -43,6 +43,11 @@ which gives the fixed windows of the interface specification. The I and Q sums a
 cycle after the baseband strobe that completes it. The resampler runs only while a capture is
 running.
 
+The output that sums 7 inputs (one in 128) is left at unit weight on purpose. Its noise power falls
+with its signal, so a correction by 8/7 would cost a multiplier in every model of the resampler and
+gain nothing. The interface specification gives the loss figures and the ``fe.resampler_loss``
+check that measures them.
+
 Snapshot control
 ----------------
 

@@ -91,6 +91,12 @@ of them the port and hold the other for a cycle. An init for the run that ``mrl_
 used only by the first track-mode dump, which comes about 15,000 samples after the update, so a
 delay of a few cycles is harmless.
 
+The ``CMD_IDLE`` of a weak handover carries the run's tag with ``tag_valid`` set, and ``mrl_corr``
+drops it when the channel has moved to another run. Any other block that sends channel commands must
+drive ``tag_valid`` low. The power threshold that judges the fifth sum resets to
+``POWER_THRESHOLD_RESET`` in ``mrl_ffe_pkg``, which suits the real input format. The handover
+register section gives its derivation and says how to set it for the complex format.
+
 Note these combinational paths, which the block-level timing constraints must allow for:
 
 * ``i_ch_status``, ``i_cmd_busy``, ``i_went_idle`` and ``i_late_start`` to ``o_cmd_valid``,
