@@ -158,16 +158,16 @@ so no dump straddles a bit edge.
 Commands
 --------
 
-A command is taken from ``i_cmd`` or ``i_ffe_cmd`` when its ``op`` is not ``CMD_NONE``, its
-channel exists and it is current. A command with ``tag_valid`` low is always current. A command with
+A command is taken from ``i_cmd`` or ``i_ffe_cmd`` when its ``op`` is not ``CMD_NONE``, its channel
+exists and it is current. A command with ``tag_valid`` low is always current. A command with
 ``tag_valid`` high is current only when its ``tag`` equals the channel's tag, and in a strobe cycle
 the tag that counts is the one after the slot has been applied. A command that is not current is
 ignored as if it had not been sent, so it neither fills nor replaces the slot and it does not win
 over a command from the other source. The handover unit tags its ``CMD_IDLE`` with the run it ends,
 so an idle that arrives after firmware has restarted the channel cannot stop the new run. Firmware
-commands carry ``tag_valid`` low. A current command waits in the channel's command slot and applies at the first sample whose
-``i_bb_valid`` comes in a later cycle. Before that sample is processed, the slot is applied and then
-an armed channel whose start index equals the sample index starts.
+commands carry ``tag_valid`` low. A current command waits in the channel's command slot and applies
+at the first sample whose ``i_bb_valid`` comes in a later cycle. Before that sample is processed,
+the slot is applied and then an armed channel whose start index equals the sample index starts.
 
 ======================= =============================================================================
 Op                      Effect when applied at sample m
