@@ -138,6 +138,10 @@ Weaknesses and untested paths
    * - Snapshot armed far ahead
      - A capture armed with a start index far in the future keeps the snapshot busy until that sample
        arrives, and only reset clears it.
+   * - Handover register reset values
+     - No top-level test reads ``HO_MIN_LEAD`` or ``HO_POWER_THRESHOLD`` after reset. The handover
+       bench judges handovers against ``mrl_ffe_pkg::POWER_THRESHOLD_RESET``, the constant that the
+       register block loads, and the end-to-end tests run with both reset values.
    * - Resampler scaling
      - The divide-by-4 scaling of the resampler outputs assumes noise-dominated input. The loss check
        of the short outputs (``fe.resampler_loss``) covers the sums before rounding and clipping.
