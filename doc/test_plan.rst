@@ -562,7 +562,7 @@ Test                What it checks
                     25 dB-Hz channel and two 42 dB-Hz channels. The first two must end WEAK and the
                     others DONE, with every command and update as the model predicts.
 ``restart_weak``    A threshold that fails every handover, and a firmware idle on each of the 16
-                    channels that is applied on a strobe from two frames before to two frames after its
+                    channels that is applied on a strobe from one frame before to two frames after its
                     weak verdict, followed by a firmware start in track mode in that strobe cycle. The
                     weak ``CMD_IDLE`` must carry the run's tag, at least one verdict must fall in the
                     strobe cycle of the firmware idle, and every new run must be running at the end.

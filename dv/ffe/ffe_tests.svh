@@ -540,8 +540,10 @@ class FfeTests;
       restarted[ch] = 0;
     end
 
-    // Let the firmware idle land on a frame start from two frames before to two after the verdict
-    // and send the new start in that frame start cycle, when the slot empties.
+    // Let the firmware idle land on a frame start from one frame before to two after the verdict
+    // and send the new start in that frame start cycle, when the slot empties. Each lane group
+    // gets one channel aimed at the verdict cycle itself, because the groups see their dumps in
+    // different cycles of the frame.
     begin_cycle = bench.cycle;
     while (bench.cycle - begin_cycle < 800_000) begin
       bit open = 0;
@@ -550,7 +552,7 @@ class FfeTests;
         if (restarted[ch] || run == null) continue;
         open = 1;
         if (planned[ch] < 0 && run.judged) begin
-          planned[ch] = run.fifth_cycle + verdict + 5 * (ch % 5 - 2);
+          planned[ch] = run.fifth_cycle + verdict + 5 * (ch % 4 - 1);
           while (planned[ch] % 5 != bench.strobe_phase) planned[ch]++;
         end
         if (planned[ch] >= 0 && bench.cycle == planned[ch] - 1) begin
