@@ -5,6 +5,7 @@ rtl/loop/mrl_loop_math_pkg.sv
 rtl/acq/mrl_acq_pkg.sv
 rtl/fft/mrl_fft_twiddle_pkg.sv
 rtl/ffe/mrl_ffe_pkg.sv
+rtl/time/mrl_time_pkg.sv
 rtl/common/mrl_ram_1p_macro.sv
 rtl/common/mrl_ram_2p_macro.sv
 rtl/common/mrl_ram_1p.sv
@@ -49,6 +50,9 @@ rtl/ffe/mrl_ffe_start.sv
 rtl/ffe/mrl_ffe_dump.sv
 rtl/ffe/mrl_ffe.sv
 rtl/common/mrl_sync.sv
+rtl/time/mrl_time_base.sv
+rtl/time/mrl_time_pps.sv
+rtl/time/mrl_time_event.sv
 rtl/time/mrl_time.sv
 rtl/csr/mrl_csr_meas.sv
 rtl/csr/mrl_csr_loop.sv
