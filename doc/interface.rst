@@ -71,12 +71,25 @@ APB4 slave
 ==========
 
 The slave follows the AMBA APB4 protocol with a 12-bit byte address. Accesses must be word aligned
-(``i_paddr[1:0]`` is ignored). ``i_pprot`` is ignored. A read or write completes without wait states
-(``o_pready`` high in the first access cycle), with these exceptions, which take exactly one wait
-state:
+(``i_paddr[1:0]`` is ignored). ``i_pprot`` is ignored. The address is registered in the setup phase,
+so every access must have one, as the protocol requires. Read data is registered before it reaches
+``o_prdata``, so every read takes at least one wait state. Writes complete without wait states
+except the two commits below.
 
-* a read of ``MEAS_DATA``,
-* a write of ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI``.
+=============================================== =========== ==================================
+Access                                          Wait states ``o_pready`` high in access cycle
+=============================================== =========== ==================================
+Write, except the commits below                 0           1st
+Write of ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI`` 1           2nd
+Read, except ``MEAS_DATA``                      1           2nd
+Read of ``MEAS_DATA`` (measurement FIFO pop)    2           3rd
+=============================================== =========== ==================================
+
+A read takes its value, and makes its side effect (a holding register copy or a FIFO pop), in the
+cycle before the one in which it completes. Its data is shown on ``o_prdata`` in the completing
+cycle. "A read in cycle ``u``" below means the read whose value is taken in cycle ``u``, which is
+the first access cycle for every read except ``MEAS_DATA``. A ``MEAS_DATA`` pop removes its word
+at the end of its first access cycle and takes its value in the second.
 
 ``o_pslverr`` is high only together with ``o_pready``. An access is refused (``o_pslverr`` high) in
 these cases, and a refused access changes nothing, not even a read side effect:
@@ -92,7 +105,9 @@ bits of a register read as zero and ignore writes. ``o_prdata`` is 0 outside rea
 A 64-bit value is read as two words. A read of its ``_LO`` word returns bits 31:0 and copies bits
 63:32 into a holding register, and a read of its ``_HI`` word returns that holding register. Every
 64-bit value has its own holding register, so you must read ``_LO`` first and then ``_HI`` to get a
-consistent value.
+consistent value. The pair is consistent even when the low word carries into the high word between
+the two reads. Every holding register resets to 0, so a ``_HI`` read after reset and before the
+first ``_LO`` read returns 0 (the reset value in the register tables).
 
 Register map
 ============
@@ -296,7 +311,7 @@ Measurement FIFO
 ====== ============== ====== ======= ===================================================================
 Offset Name           Access Reset   Description
 ====== ============== ====== ======= ===================================================================
-0x300  MEAS_DATA      R      0       Pops one word (one wait state)
+0x300  MEAS_DATA      R      0       Pops one word (two wait states)
 0x304  MEAS_LEVEL     R      0       Words that can be popped (0 to 256)
 0x308  MEAS_CONTROL   RW     0       Bits 8:0 ``THRESHOLD`` in words, bit 16 ``FLUSH`` (write 1, reads 0)
 0x30C  MEAS_STATUS    R      0       Bit 0 ``COPYING``, bit 1 ``FLUSH_PENDING``
@@ -490,7 +505,7 @@ gives the run when it applies. You do not need ``INIT_COMMIT`` to start a track 
 the channel's bit in ``CH_BUSY`` is set, so the tag always belongs to the current run. Queued rates
 are sent in the next cycle, or later if the handover unit sends its own starting rates in that
 cycle, which take precedence. A write of ``INIT_COMMIT`` or a START while rates are still queued is
-refused. ``BIT_FIFO_POP`` completes without a wait state. The loss-of-lock pulse of
+refused. ``BIT_FIFO_POP`` takes the one wait state of every read. The loss-of-lock pulse of
 a channel sets its ``CH_LOCK_LOST`` bit and ``INT_STATUS.LOCK_LOST``. ``BIT_FIFO_INDEX`` and the
 per-channel status words follow the 64-bit and read rules of the APB section.
 

@@ -24,25 +24,44 @@ Module               Region                 Contents
 ``mrl_csr_ffe``      0xC00 to 0xDFF         handover target, request, settings, status
 ==================== ====================== ================================================
 
-Every sub-block sees the same register port: ``i_reg_sel`` is high in each access cycle of a
-transfer to its region, with the word address, direction and write data. The block answers with
-``o_reg_ready``, ``o_reg_error`` and ``o_reg_rdata``, and it performs a write or a read side effect
-only in the cycle in which ``i_reg_sel`` and ``o_reg_ready`` are both high and ``o_reg_error`` is
-low. A refused access therefore changes nothing. ``mrl_csr`` removes sub-word writes before any
-block sees them, and ``o_pready`` is gated with ``i_rst_n`` so no transfer completes in reset.
+Every sub-block sees the same register port: ``i_reg_sel`` is high in the access cycles of a
+transfer to its region, up to and including the cycle in which the block raises ``o_reg_ready``,
+with the word address, direction and write data. The block answers with ``o_reg_ready``,
+``o_reg_error`` and ``o_reg_rdata``, and it performs a write or a read side effect only in the cycle
+in which ``i_reg_sel`` and ``o_reg_ready`` are both high and ``o_reg_error`` is low. A refused
+access therefore changes nothing. A block may hold ``o_reg_ready`` low for as many cycles as its read
+needs (a fixed latency for a status read, for example). ``mrl_csr`` removes sub-word writes before
+any block sees them, and ``o_pready`` is gated with ``i_rst_n`` so no transfer completes in reset.
 
 APB timing
 ----------
 
-``o_pready``, ``o_pslverr`` and ``o_prdata`` are combinational from the APB inputs and the block
-registers, which is the usual APB slave shape and gives zero wait states. Two accesses take one
-wait state:
+The address is registered in the setup phase (``address_r``), and every region decodes that
+register, so no path runs from ``i_paddr`` to an output. Read data passes through one more register
+before ``o_prdata``. When the addressed block raises ``o_reg_ready`` on a read, ``mrl_csr`` stores
+its data and error in ``read_data_r`` and ``read_error_r``, drops ``i_reg_sel`` for the next cycle
+so the block never sees the read twice, and raises ``o_pready`` in that next cycle. A read therefore
+takes one wait state more than its block asks for. Writes are not registered and complete in the
+cycle in which the block raises ``o_reg_ready``.
 
-* a ``MEAS_DATA`` read, because the FIFO is a 256 × 32 dual-port RAM with one cycle of read
-  latency. The read pointer advances in the first access cycle and the word is returned in the
-  second.
-* a ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI`` write, because the guard check needs an 80-bit addition
-  and two comparisons after the change is formed (see the time unit).
+=================================== ================ ====================================
+Access                              Block wait       Wait states at the APB port
+=================================== ================ ====================================
+Read, except ``MEAS_DATA``          0                1
+``MEAS_DATA`` read                  1                2
+Write, except the commits           0                0
+``PPS_PERIOD_HI`` or                1                1
+``PPS_OFFSET_HI`` write
+=================================== ================ ====================================
+
+The ``MEAS_DATA`` block wait comes from the 256 × 32 dual-port RAM of the FIFO, which has one cycle
+of read latency. The read pointer advances in the first access cycle and the word is returned in
+the second. The commit wait comes from the guard check of the time unit, which needs an 80-bit
+addition and two comparisons after the change is formed.
+
+Because every read waits for the data register, a block can give its status reads any fixed latency
+without a change in ``mrl_csr``. ``o_prdata`` is ``read_data_r`` itself, which is 0 in every cycle
+except the completing cycle of a read.
 
 Measurement FIFO
 ----------------
@@ -111,7 +130,9 @@ Property                             Meaning
 ==================================== ===========================================================
 ``p_error_with_ready``               PSLVERR only with PREADY
 ``p_ready_in_access``                PREADY only in an access cycle outside reset
-``p_at_most_one_wait``               no transfer takes more than one wait state
+``p_write_wait``                     a write takes at most one wait state
+``p_read_waits``                     a read takes at most two wait states
+``p_read_data_held``                 held read data is shown only inside its read transfer
 ``p_enable_after_setup`` (assumed)   the master follows setup with access
 ``p_stable_in_access`` (assumed)     the master holds address, direction and data in a wait
 ``p_event_level``                    the event FIFO never holds more than 8 entries

@@ -539,7 +539,7 @@ package mrl_e2e_test_pkg;
       apb.transfer(item);
       check(item.setup_cycle - release_cycle == 0,
             $sformatf("APB setup in cycle %0d after reset", item.setup_cycle - release_cycle));
-      check(!item.error && item.wait_states == 0 && item.data == 32'(regs.value("ID_VALUE")),
+      check(!item.error && item.wait_states == 1 && item.data == 32'(regs.value("ID_VALUE")),
             $sformatf("ID read in the first cycle: 0x%08h, error %0b", item.data, item.error));
       wait_cycles(4);
       check(first_bb_index == 0 && first_bb_cycle - release_cycle == FE_LATENCY,

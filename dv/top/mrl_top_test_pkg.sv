@@ -413,14 +413,14 @@ package mrl_top_test_pkg;
       bit error;
       longint w;
       regs.read("TIME_CYCLE_LO", low, error);
-      w = last_access();
-      expect_equal("TIME_CYCLE_LO in its access cycle", low, w);
+      w = last_access() - 1;
+      expect_equal("TIME_CYCLE_LO in its first access cycle", low, w);
       wait_cycles(50);
       regs.read("TIME_CYCLE_HI", high, error);
       expect_equal("TIME_CYCLE_HI from the holding register", high, 0);
       regs.read("TIME_SAMPLE_LO", low, error);
-      w = last_access();
-      expect_equal("TIME_SAMPLE_LO in its access cycle", low, apply_index(w - 1));
+      w = last_access() - 1;
+      expect_equal("TIME_SAMPLE_LO in its first access cycle", low, apply_index(w - 1));
     endtask
 
     // Use case 1: 1,000 epochs checked bit-exactly on all 16 channels
@@ -1099,7 +1099,7 @@ package mrl_top_test_pkg;
         apb.free_time = $realtime;
         regs.read("SCRATCH", data, error);
         expect_equal($sformatf("first read after reset (scene %0d)", scene), {error, data}, 0);
-        expect_equal("first read completes in cycle 1", last_access(), 1);
+        expect_equal("first read completes after its wait state in cycle 2", last_access(), 2);
         expect_equal("first strobe cycle", stamp_of[0], 0);
         write_expect("SCRATCH", 32'h600D_0000 + scene, 0);
         read_expect("SCRATCH", 32'h600D_0000 + scene);

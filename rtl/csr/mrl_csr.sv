@@ -146,7 +146,9 @@ module mrl_csr
 
   // Access decode
   logic                             access;
+  logic                             unit_access;
   logic          [            11:0] address;
+  logic          [            11:0] address_r;
   logic                             bad_strobe;
   logic                             region_time;
   logic                             region_meas;
@@ -178,6 +180,11 @@ module mrl_csr
   logic                             ffe_error;
   logic                             block_ready;
   logic                             block_error;
+  logic          [            31:0] block_rdata;
+  logic                             read_complete;
+  logic                             read_held_r;
+  logic                             read_error_r;
+  logic          [            31:0] read_data_r;
 
   // Global and front end state
   logic          [            31:0] scratch_r;
@@ -224,9 +231,18 @@ module mrl_csr
   logic                             bit_level_hit;
   logic                             record_done;
 
+  // Capture the address in the setup phase
+  // The register has no reset because every access phase follows a setup phase that loads it.
+  always_ff @(posedge i_clk) begin
+    if (i_psel && !i_penable) begin
+      address_r <= {i_paddr[11:2], 2'b00};
+    end
+  end
+
   // Split the address map
   assign access = i_psel && i_penable && i_rst_n;
-  assign address = {i_paddr[11:2], 2'b00};
+  assign unit_access = access && !read_held_r;
+  assign address = address_r;
   assign bad_strobe = i_pwrite && i_pstrb != 4'hF;
   assign region_time = address[11:7] == 5'b0001_0;
   assign region_meas = address[11:8] == 4'h3;
@@ -235,11 +251,11 @@ module mrl_csr
   assign region_ffe = address[11:9] == 3'b110;
   assign region_local = !region_time && !region_meas && !region_loop && !region_acq && !region_ffe;
 
-  assign o_time_sel = access && !bad_strobe && region_time;
-  assign meas_sel = access && !bad_strobe && region_meas;
-  assign loop_sel = access && !bad_strobe && region_loop;
-  assign acq_sel = access && !bad_strobe && region_acq;
-  assign ffe_sel = access && !bad_strobe && region_ffe;
+  assign o_time_sel = unit_access && !bad_strobe && region_time;
+  assign meas_sel = unit_access && !bad_strobe && region_meas;
+  assign loop_sel = unit_access && !bad_strobe && region_loop;
+  assign acq_sel = unit_access && !bad_strobe && region_acq;
+  assign ffe_sel = unit_access && !bad_strobe && region_ffe;
   assign o_time_write = i_pwrite;
   assign o_time_addr = address;
   assign o_time_wdata = i_pwdata;
@@ -286,8 +302,8 @@ module mrl_csr
 
   assign local_refused = !local_known || bad_strobe || (i_pwrite && local_read_only) ||
       (i_pwrite && address == ADDR_CMD_ISSUE && issue_refused);
-  assign local_write = access && region_local && i_pwrite && !local_refused;
-  assign local_read = access && region_local && !i_pwrite && !local_refused;
+  assign local_write = unit_access && region_local && i_pwrite && !local_refused;
+  assign local_read = unit_access && region_local && !i_pwrite && !local_refused;
 
   // Complete the transfer
   always_comb begin
@@ -315,27 +331,44 @@ module mrl_csr
     end
   end
 
-  assign o_pready  = access && block_ready;
-  assign o_pslverr = o_pready && block_error;
-
+  // Select the read data of the addressed unit
   always_comb begin
-    o_prdata = '0;
-    if (o_pready && !i_pwrite && !block_error) begin
+    block_rdata = '0;
+    if (!block_error) begin
       if (region_time) begin
-        o_prdata = i_time_rdata;
+        block_rdata = i_time_rdata;
       end else if (region_meas) begin
-        o_prdata = meas_rdata;
+        block_rdata = meas_rdata;
       end else if (region_loop) begin
-        o_prdata = loop_rdata;
+        block_rdata = loop_rdata;
       end else if (region_acq) begin
-        o_prdata = acq_rdata;
+        block_rdata = acq_rdata;
       end else if (region_ffe) begin
-        o_prdata = ffe_rdata;
+        block_rdata = ffe_rdata;
       end else begin
-        o_prdata = local_rdata;
+        block_rdata = local_rdata;
       end
     end
   end
+
+  // Register the read data and complete the read one cycle later
+  assign read_complete = unit_access && !i_pwrite && block_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_held_r  <= 1'b0;
+      read_error_r <= 1'b0;
+      read_data_r  <= '0;
+    end else begin
+      read_held_r  <= read_complete;
+      read_error_r <= read_complete && block_error;
+      read_data_r  <= read_complete ? block_rdata : '0;
+    end
+  end
+
+  assign o_pready = access && (i_pwrite ? block_ready : read_held_r);
+  assign o_pslverr = o_pready && (i_pwrite ? block_error : read_error_r);
+  assign o_prdata = read_data_r;
 
   // Send the channel command
   assign o_cmd_valid = local_write && address == ADDR_CMD_ISSUE;
@@ -668,10 +701,23 @@ module mrl_csr
   endproperty
   assert property (p_ready_in_access);
 
-  property p_at_most_one_wait;
-    @(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable && !o_pready |=> o_pready;
+  property p_write_wait;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_psel && i_penable && i_pwrite && !o_pready |=> o_pready;
   endproperty
-  assert property (p_at_most_one_wait);
+  assert property (p_write_wait);
+
+  property p_read_waits;
+    @(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable && !i_pwrite && !o_pready && $past(
+        i_psel && i_penable && !o_pready
+    ) |=> o_pready;
+  endproperty
+  assert property (p_read_waits);
+
+  property p_read_data_held;
+    @(posedge i_clk) disable iff (!i_rst_n) read_held_r |-> i_psel && i_penable && !i_pwrite;
+  endproperty
+  assert property (p_read_data_held);
 
   // Event FIFO and command rules
   property p_event_level;
