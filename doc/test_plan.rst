@@ -37,6 +37,8 @@ Component                       Contents
                                 ``include/mrl_regs.h`` by name, so the header itself is tested
 ``mrl_monitor_pkg``,            Probe bound into ``mrl_corr`` that records the lane visit points, the
 ``mrl_corr_probe``              commands, the loop updates and the mailbox pops
+``mrl_time_deposit``            Module bound into ``mrl_time_base`` that overwrites the cycle or
+                                sample counter on request, for the counter carry test
 ``mrl_top_env_pkg``             Per-cycle stimulus and checks, scoreboard for records and dumps
 ``mrl_top_test_pkg``            The tests
 =============================== ===================================================================
@@ -207,6 +209,20 @@ Tests
        accepted and leave the state 0 with outcome CANCELLED. Visit and dump checks are off in this
        test because the model does not follow a channel started by the handover unit
      - handover, commands
+   * - hold_reset
+     - Right after reset and before any ``_LO`` read, ``TIME_CYCLE_HI``, ``TIME_SAMPLE_HI``,
+       ``EPOCH_NEXT_HI``, ``PPS_NEXT_HI``, ``PPS_NEXT_FRAC``, ``PPS_EDGE_HI`` and
+       ``EVENT_STAMP_HI`` must read their reset value 0
+     - APB
+   * - counter_carry
+     - The bench deposits a value 12 to 19 cycles below a carry of bit 31 into the cycle counter, and
+       2 to 5 samples below it into the sample counter, and moves the model by the same step. Pairs of
+       ``_LO`` and ``_HI`` reads run until past the carry, and every pair must equal the model's
+       64-bit value in the first access cycle of the ``_LO`` read. At least one pair of each counter
+       must have its ``_LO`` read before the carry and its ``_HI`` read after it. Then two events are
+       stamped on each side of a cycle counter carry and popped, with ``EVENT_STAMP`` read low word
+       first
+     - APB, events
 
 Cover points
 ============
@@ -264,9 +280,10 @@ front_end         PASS         3 1,350,918       0    63 63 (15)                
 Limits
 ======
 
-The 64-bit counters cannot be carried across bit 31 in simulation time, because the specification has
-no way to preload them. The holding registers are tested by reading ``_LO`` and then ``_HI`` many
-cycles later, not across a carry.
+The product has no way to preload the 64-bit counters, so ``counter_carry`` reaches a carry of bit 31
+by a hierarchical deposit from the bench (``mrl_time_deposit``, bound into ``mrl_time_base``). Only
+the cycle and sample counters and the event stamps taken from the cycle counter are carried this
+way. ``EPOCH_NEXT``, ``PPS_NEXT`` and ``PPS_EDGE`` are read only far from a carry.
 
 The loop gains of the closed-loop tests are small values chosen to move the rates, not a tuned
 design, so the tests check that every NCO phase follows the updates bit-exactly but not that the

@@ -9,22 +9,35 @@ epochs, 1PPS, Events). This section describes how the unit is built.
 Structure
 ---------
 
-The unit is one module with a register port for the time region (0x100 to 0x17F). ``mrl_csr``
-decodes the APB address and forwards accesses to the region on that port, so the time registers,
-their refusal rules and the PPS commit wait state all live next to the state they protect.
+The unit has a register port for the time region (0x100 to 0x17F). ``mrl_csr`` decodes the APB
+address and forwards accesses to the region on that port, so the time registers, their refusal
+rules and the PPS commit wait state all live next to the state they protect. The unit is split into
+four modules and a package.
 
-=========================== ================================================================
-Part                        Contents
-=========================== ================================================================
-Counters                    64-bit cycle and sample counters, cycle stamp of the last accepted
-                            strobe
-Epoch scheduler             periodic and one-shot comparators, spacing counter, header values
-PPS scheduler               target, interval, period, pending offset, commit check, edge
-                            comparator, pulse counter, residual
-Event detector              ``mrl_sync`` with a reset value of 1, rising edge detector, merge
-                            window
-Register port               decode, refusal rules, holding registers for 64-bit reads
-=========================== ================================================================
+=================== ===============================================================================
+Module              Contents
+=================== ===============================================================================
+``mrl_time``        register decode, refusal of unknown and read-only addresses, read data merge,
+                    the three parts below
+``mrl_time_base``   64-bit cycle and sample counters, cycle stamp of the last accepted strobe, epoch
+                    scheduler, holding registers of ``TIME_CYCLE``, ``TIME_SAMPLE`` and
+                    ``EPOCH_NEXT``
+``mrl_time_pps``    PPS target, interval, period, pending offset, commit staging and check, edge
+                    comparator, pulse counter, residual, holding registers of ``PPS_NEXT`` and
+                    ``PPS_EDGE``
+``mrl_time_event``  ``mrl_sync`` with a reset value of 1, rising edge detector, merge window
+``mrl_time_pkg``    register offsets and the widths of the PPS arithmetic
+=================== ===============================================================================
+
+``mrl_time`` judges whether an address exists and whether it may be written. Each part judges the
+writes to its own registers (``o_refused``), acts on the accepted write and read strobes that
+``mrl_time`` forms (``i_write``, ``i_read``), and returns the read data of its own addresses and 0
+for every other address, so ``mrl_time`` merges the read data with an OR. ``mrl_time_pps`` also
+raises ``o_hold`` in the first access cycle of a commit, which is the one wait state of the region.
+The cycle counter reaches the PPS and event parts as ``i_cycle``.
+
+Every holding register resets to 0 and is loaded only by a read of its ``_LO`` word, so a ``_HI``
+read before any ``_LO`` read returns 0.
 
 Counters
 --------

@@ -4,7 +4,7 @@
 TOP_BUILD := build/top
 TOP_TESTS ?= all
 TOP_SEED ?= 20261220
-TOP_BENCH_SOURCES := $(shell cat dv/top/mrl_top_tb.f)
+TOP_BENCH_SOURCES := $(shell cat dv/top/mrl_top_tb.f) $(wildcard dv/top/*.svh)
 
 .PHONY: test-top
 

@@ -8,6 +8,8 @@ dv/top/mrl_top_if.sv
 dv/top/mrl_corr_probe.sv
 dv/top/mrl_init_monitor_pkg.sv
 dv/top/mrl_loop_probe.sv
+dv/top/mrl_time_deposit_pkg.sv
+dv/top/mrl_time_deposit.sv
 dv/top/mrl_top_env_pkg.sv
 dv/top/mrl_top_test_pkg.sv
 dv/top/mrl_top_tb.sv

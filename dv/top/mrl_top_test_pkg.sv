@@ -19,6 +19,7 @@ package mrl_top_test_pkg;
       all_tests = '{"registers", "measure", "visits", "epoch_spacing", "restart", "pps", "events",
                     "interrupts", "reset", "firmware_restart", "reconfigure", "front_end", "init_start",
                     "init_commit_busy", "pps_reenable", "handover_cmd_refusal"};
+      all_tests = {all_tests, "hold_reset", "counter_carry"};
     endfunction
 
     task run_named(string names);
@@ -66,6 +67,8 @@ package mrl_top_test_pkg;
         "init_commit_busy": test_init_commit_busy();
         "pps_reenable": test_pps_reenable();
         "handover_cmd_refusal": test_handover_cmd_refusal();
+        "hold_reset": test_hold_reset();
+        "counter_carry": test_counter_carry();
         default: fail($sformatf("unknown test %s", name));
       endcase
       stream_on = 0;
@@ -1611,6 +1614,7 @@ package mrl_top_test_pkg;
       check_visits = 1;
       check_dumps = 1;
     endtask
+    `include "dv/top/mrl_top_time_tests.svh"
   endclass
 
 endpackage
