@@ -19,6 +19,7 @@ package mrl_top_test_pkg;
       all_tests = '{"registers", "measure", "visits", "epoch_spacing", "restart", "pps", "events",
                     "interrupts", "reset", "firmware_restart", "reconfigure", "front_end", "init_start",
                     "init_commit_busy", "pps_reenable", "handover_cmd_refusal"};
+      all_tests = {all_tests, "hold_reset", "counter_carry"};
     endfunction
 
     task run_named(string names);
@@ -66,6 +67,8 @@ package mrl_top_test_pkg;
         "init_commit_busy": test_init_commit_busy();
         "pps_reenable": test_pps_reenable();
         "handover_cmd_refusal": test_handover_cmd_refusal();
+        "hold_reset": test_hold_reset();
+        "counter_carry": test_counter_carry();
         default: fail($sformatf("unknown test %s", name));
       endcase
       stream_on = 0;
@@ -413,14 +416,14 @@ package mrl_top_test_pkg;
       bit error;
       longint w;
       regs.read("TIME_CYCLE_LO", low, error);
-      w = last_access();
-      expect_equal("TIME_CYCLE_LO in its access cycle", low, w);
+      w = last_access() - 1;
+      expect_equal("TIME_CYCLE_LO in its first access cycle", low, w);
       wait_cycles(50);
       regs.read("TIME_CYCLE_HI", high, error);
       expect_equal("TIME_CYCLE_HI from the holding register", high, 0);
       regs.read("TIME_SAMPLE_LO", low, error);
-      w = last_access();
-      expect_equal("TIME_SAMPLE_LO in its access cycle", low, apply_index(w - 1));
+      w = last_access() - 1;
+      expect_equal("TIME_SAMPLE_LO in its first access cycle", low, apply_index(w - 1));
     endtask
 
     // Use case 1: 1,000 epochs checked bit-exactly on all 16 channels
@@ -1099,7 +1102,7 @@ package mrl_top_test_pkg;
         apb.free_time = $realtime;
         regs.read("SCRATCH", data, error);
         expect_equal($sformatf("first read after reset (scene %0d)", scene), {error, data}, 0);
-        expect_equal("first read completes in cycle 1", last_access(), 1);
+        expect_equal("first read completes after its wait state in cycle 2", last_access(), 2);
         expect_equal("first strobe cycle", stamp_of[0], 0);
         write_expect("SCRATCH", 32'h600D_0000 + scene, 0);
         read_expect("SCRATCH", 32'h600D_0000 + scene);
@@ -1611,6 +1614,7 @@ package mrl_top_test_pkg;
       check_visits = 1;
       check_dumps = 1;
     endtask
+    `include "dv/top/mrl_top_time_tests.svh"
   endclass
 
 endpackage
