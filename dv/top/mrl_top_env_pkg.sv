@@ -79,6 +79,9 @@ package mrl_top_env_pkg;
     mrl_monitor_pkg::update_event_t update_log[$];
     int dump_errors;
     bit check_dumps;
+    bit keep_popped;
+    mrl_monitor_pkg::mailbox_event_t popped[$];
+    longint straddles;
 
     // PPS and events
     bit check_pps;
@@ -155,6 +158,7 @@ package mrl_top_env_pkg;
       update_log.delete();
       pps_rise_cycles.delete();
       corr.dumps.delete();
+      popped.delete();
       last_pps = 0;
       last_event_level = 0;
       prev_penable = 0;
@@ -349,6 +353,15 @@ package mrl_top_env_pkg;
         item = mrl_monitor_pkg::mailbox_pops.pop_front();
         last_pop_channel = item.channel;
         last_pop_cycle = item.cycle - origin;
+        if (keep_popped) popped.push_back(item);
+
+        // Check that no dump made after bit sync straddles a bit edge
+        checks++;
+        if (item.dump.bit_synced && int'(item.dump.ms_in_bit) + int'(item.dump.length_ms) > MS_PER_BIT) begin
+          straddles++;
+          fail($sformatf("dump of channel %0d at sample %0d straddles a bit edge: %s", item.channel,
+                         item.dump.sample_index, dump_text(item.dump)));
+        end
         found = -1;
         foreach (corr.dumps[k]) begin
           if (corr.dumps[k].dump.sample_index == item.dump.sample_index &&

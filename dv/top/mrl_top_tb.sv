@@ -5,7 +5,7 @@
 module mrl_top_tb;
   import mrl_top_test_pkg::*;
 
-  localparam longint WATCHDOG_CYCLES = 64'd12_000_000;
+  localparam longint WATCHDOG_CYCLES = 64'd6_000_000;
 
   logic clk = 0;
 
@@ -38,15 +38,16 @@ module mrl_top_tb;
       .i_event(pins.event_in)
   );
 
+  mrl_top_test test;
+
   // Stop a hung test
-  initial begin
-    wait (mrl_apb_pkg::bench_cycle >= WATCHDOG_CYCLES);
-    $display("FAIL top.watchdog: no finish after %0d cycles", WATCHDOG_CYCLES);
-    $finish;
-  end
+  always @(posedge clk)
+    if (test != null && mrl_apb_pkg::bench_cycle - test.begin_cycle >= WATCHDOG_CYCLES) begin
+      $display("FAIL top.watchdog: %s did not finish within %0d cycles", test.test_name, WATCHDOG_CYCLES);
+      $finish;
+    end
 
   initial begin
-    mrl_top_test test;
     string names;
     bit [63:0] seed;
 

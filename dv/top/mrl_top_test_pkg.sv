@@ -13,12 +13,14 @@ package mrl_top_test_pkg;
 
   class mrl_top_test extends mrl_top_env;
     string all_tests[$];
+    longint begin_cycle;
 
     function new(virtual mrl_top_if top_pins, virtual mrl_apb_if apb_pins, bit [63:0] seed);
       super.new(top_pins, apb_pins, seed);
       all_tests = '{"registers", "measure", "visits", "epoch_spacing", "restart", "pps", "events",
                     "interrupts", "reset", "firmware_restart", "reconfigure", "front_end", "init_start",
-                    "init_commit_busy", "pps_reenable", "handover_cmd_refusal"};
+                    "init_commit_busy", "pps_reenable", "handover_cmd_refusal", "data_bits_short",
+                    "data_bits_long"};
     endfunction
 
     task run_named(string names);
@@ -43,7 +45,6 @@ package mrl_top_test_pkg;
     endtask
 
     task run_one(string name);
-      longint begin_cycle;
       test_name = name;
       errors = 0;
       checks = 0;
@@ -66,6 +67,8 @@ package mrl_top_test_pkg;
         "init_commit_busy": test_init_commit_busy();
         "pps_reenable": test_pps_reenable();
         "handover_cmd_refusal": test_handover_cmd_refusal();
+        "data_bits_short": test_data_bits('{1, 2, 4, 5});
+        "data_bits_long": test_data_bits('{10, 20, 2, 4});
         default: fail($sformatf("unknown test %s", name));
       endcase
       stream_on = 0;
@@ -87,6 +90,7 @@ package mrl_top_test_pkg;
     // Reset, set the front end and the loop profiles, and start the sample stream
     task start_traffic(int satellites, sample_format_e format = FORMAT_REAL, bit band_limited = 0);
       reset_dut(4);
+      rf.sample_number = 0;
       rf.satellites.delete();
       rf.band_limited = band_limited;
       rf.format = format;
@@ -1244,6 +1248,258 @@ package mrl_top_test_pkg;
       checks++;
       if (dumps_checked < 16 * 3) fail($sformatf("only %0d dumps compared", dumps_checked));
       expect_equal("dump errors", dump_errors, 0);
+    endtask
+
+    // Data bits from satellites started in track on their truth
+
+    // Put satellite s on a code epoch at sample start, with a sign change at the bit edge one ms later
+    function void place_bit_satellite(int prn, real doppler, longint start);
+      real rate;
+      mrl_satellite satellite;
+      rate = (CHIP_RATE_HZ + doppler / CARRIER_TO_CODE) / SAMPLE_RATE_HZ;
+      rf.add_satellite(prn, 45.0 + 3.0 * rng.uniform(), doppler,
+                       real'(CODE_LENGTH * (MS_PER_BIT - 1)) - (real'(start) - 0.5) * rate);
+      satellite = rf.satellites[rf.satellites.size()-1];
+      satellite.data_bits[1] = -satellite.data_bits[0];
+    endfunction
+
+    // Carrier phase of the channel that wipes a satellite to a positive prompt I at sample n
+    function bit [31:0] truth_carrier_phase(mrl_satellite satellite, longint n);
+      real cycles;
+      cycles = satellite.carrier_phase_cycles + satellite.doppler_hz * real'(n) / SAMPLE_RATE_HZ - 0.0625;
+      cycles = cycles - $floor(cycles);
+      return 32'(longint'(cycles * 4294967296.0));
+    endfunction
+
+    // Signed carrier phase error of a channel model against its satellite, in cycles
+    function real carrier_residual(mrl_satellite satellite, bit [63:0] phase, longint n);
+      real truth, channel;
+      truth = satellite.carrier_phase_cycles + satellite.doppler_hz * real'(n) / SAMPLE_RATE_HZ - 0.0625;
+      channel = real'(phase[31:0]) / 4294967296.0;
+      truth = truth - channel;
+      return truth - $floor(truth + 0.5);
+    endfunction
+
+    // Last sample whose code position lies before the given chip count
+    function longint last_before(mrl_satellite satellite, real chips);
+      real rate;
+      rate = (CHIP_RATE_HZ + satellite.doppler_hz / CARRIER_TO_CODE) / SAMPLE_RATE_HZ;
+      return longint'($ceil((chips - satellite.code_phase_chips) / rate)) - 1;
+    endfunction
+
+    task program_dump_lengths(int lengths[NUM_PROFILES]);
+      for (int p = 0; p < NUM_PROFILES; p++) begin
+        bit error;
+        apb.write(regs.indexed("LOOP_PROFILE_ORDER", p),
+                  regs.put_field("LOOP_PROFILE_ORDER_PLL_ORDER", 2) |
+                  regs.put_field("LOOP_PROFILE_ORDER_FLL_ORDER", 1) |
+                  regs.put_field("LOOP_PROFILE_ORDER_DLL_ORDER", 1) |
+                  regs.put_field("LOOP_PROFILE_ORDER_DUMP_MS", lengths[p]), error);
+        if (error) fail("profile write refused");
+        corr.dump_lengths[p] = lengths[p];
+      end
+      close_loops();
+    endtask
+
+    task pop_bits(ref int channels[$], ref int signs[$], ref longint ends[$]);
+      bit [31:0] word, low, high;
+      forever begin
+        read_reg("LOOP_BIT_FIFO_POP", word);
+        if (!regs.get_field("LOOP_BIT_FIFO_POP_VALID", word)) break;
+        read_reg("LOOP_BIT_FIFO_INDEX_LO", low);
+        read_reg("LOOP_BIT_FIFO_INDEX_HI", high);
+        channels.push_back(int'(regs.get_field("LOOP_BIT_FIFO_POP_CHANNEL", word)));
+        signs.push_back(int'(regs.get_field("LOOP_BIT_FIFO_POP_SIGN", word)));
+        ends.push_back(longint'({high, low}));
+        $display("[%0d] data bit of channel %0d, sign %0d, end sample %0d", now(), channels[$], signs[$],
+                 ends[$]);
+      end
+    endtask
+
+    // Eight channels on two profiles each, tracked from their truth to one whole data bit
+    task test_data_bits(int lengths[NUM_PROFILES]);
+      localparam int CHANNELS = 8;
+      longint starts[CHANNELS];
+      longint last_end[CHANNELS];
+      int open_bit[CHANNELS], bit_ms[CHANNELS];
+      bit [31:0] bit_sum[CHANNELS];
+      int expected_channel[$], expected_sign[$];
+      longint expected_end[$];
+      int seen_channel[$], seen_sign[$];
+      longint seen_end[$];
+      int whole_dumps[int];
+      longint stop;
+      bit [63:0] applied;
+      bit refused;
+
+      // Place the sky and start the stream with sample 0 on IF phase 0
+      reset_dut(4);
+      rf.sample_number = 0;
+      rf.satellites.delete();
+      rf.band_limited = 0;
+      rf.format = FORMAT_REAL;
+      rf.if_hz = 4.092e6;
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        starts[ch] = 1500 + 200 * ch + longint'(rng.below(150));
+        place_bit_satellite(2 * ch + 3, real'(rng.range(-4000, 4000)), starts[ch]);
+      end
+      set_front_end(FORMAT_REAL, IF_STEP_4092);
+      program_dump_lengths(lengths);
+      write_reg("LOOP_BITSYNC_CONFIG", regs.put_field("LOOP_BITSYNC_CONFIG_THRESHOLD", 1) |
+                                       regs.put_field("LOOP_BITSYNC_CONFIG_MARGIN", 1));
+      keep_popped = 1;
+      stream_on = 1;
+      wait_cycles(40);
+
+      // Start every channel in track on its satellite's code epoch and carrier phase
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        command_t command;
+        command = matched_start(64'(starts[ch] - 8), rf.satellites[ch]);
+        command.profile = 2'(ch % NUM_PROFILES);
+        command.carrier_phase = truth_carrier_phase(rf.satellites[ch], starts[ch]);
+        checks++;
+        if (command.start_index != 64'(starts[ch]) || command.start_index <= apply_index(now()) + 20)
+          fail($sformatf("channel %0d start at %0d, planned %0d", ch, command.start_index, starts[ch]));
+        issue(ch, command, refused, applied);
+        if (refused) fail($sformatf("start of channel %0d refused", ch));
+        hand_rates(ch, command);
+        last_end[ch] = starts[ch] - 1;
+        open_bit[ch] = 0;
+        $display("[%0d] channel %0d on PRN %0d (%.1f dB-Hz, %.0f Hz), profile %0d with %0d ms dumps, start %0d",
+                 now(), ch, rf.satellites[ch].prn, rf.satellites[ch].cn0_dbhz, rf.satellites[ch].doppler_hz,
+                 command.profile, lengths[command.profile], starts[ch]);
+      end
+
+      // Track to the end of the first whole bit, 41 ms after each start
+      stop = 0;
+      foreach (starts[ch]) begin
+        longint bit_end;
+        bit_end = last_before(rf.satellites[ch], real'(3 * CODE_LENGTH * MS_PER_BIT));
+        if (bit_end > stop) stop = bit_end;
+      end
+      while (next_index < 64'(stop + 2000)) begin
+        wait_sample(next_index + 64'(SAMPLES_PER_MS));
+        pop_bits(seen_channel, seen_sign, seen_end);
+        if (next_index % (10 * SAMPLES_PER_MS) < SAMPLES_PER_MS)
+          $display("[%0d] %.1f ms of signal, %0d dumps, %0d bits", now(),
+                   real'(next_index) / real'(SAMPLES_PER_MS), popped.size(), seen_channel.size());
+      end
+      pop_bits(seen_channel, seen_sign, seen_end);
+      keep_popped = 0;
+
+      // Check every dump against the bit edges of the truth and sum the expected bits
+      foreach (popped[k]) begin
+        int ch, length, span;
+        dump_t dump;
+        mrl_satellite satellite;
+        ch = popped[k].channel;
+        dump = popped[k].dump;
+        if (ch >= CHANNELS) begin
+          fail($sformatf("dump of idle channel %0d", ch));
+          continue;
+        end
+        satellite = rf.satellites[ch];
+        length = lengths[dump.profile];
+        if (dump.bit_synced) begin
+          real first_chips, last_chips;
+          if (int'(dump.length_ms) == length) whole_dumps[length]++;
+          first_chips = satellite.chips_at(last_end[ch] + 2);
+          last_chips = satellite.chips_at(longint'(dump.sample_index) - 1);
+          checks++;
+          if ($floor(first_chips / real'(CODE_LENGTH * MS_PER_BIT)) !=
+              $floor(last_chips / real'(CODE_LENGTH * MS_PER_BIT)))
+            fail($sformatf("channel %0d dump of samples %0d to %0d holds a bit edge of PRN %0d", ch,
+                           last_end[ch] + 1, dump.sample_index, satellite.prn));
+          checks++;
+          if ((int'(dump.ms_in_bit) + int'(dump.length_ms)) % length != 0)
+            fail($sformatf("channel %0d dump at sample %0d ends off the %0d ms grid: %s", ch,
+                           dump.sample_index, length, dump_text(dump)));
+          span = int'($floor(last_chips / real'(CODE_LENGTH))) % MS_PER_BIT;
+          checks++;
+          if (span != (int'(dump.ms_in_bit) + int'(dump.length_ms) + MS_PER_BIT - 1) % MS_PER_BIT)
+            fail($sformatf("channel %0d dump at sample %0d ends in ms %0d of the bit, truth %0d", ch,
+                           dump.sample_index, (int'(dump.ms_in_bit) + int'(dump.length_ms) - 1) % MS_PER_BIT,
+                           span));
+
+          // Sum the bit as the loop engine must
+          if (dump.ms_in_bit == 0) begin
+            open_bit[ch] = 1;
+            bit_sum[ch] = dump.ip;
+            bit_ms[ch] = int'(dump.length_ms);
+          end else if (open_bit[ch]) begin
+            bit_sum[ch] += dump.ip;
+            bit_ms[ch] += int'(dump.length_ms);
+          end
+          if (open_bit[ch] && int'(dump.ms_in_bit) + int'(dump.length_ms) == MS_PER_BIT) begin
+            if (bit_ms[ch] == MS_PER_BIT) begin
+              expected_channel.push_back(ch);
+              expected_sign.push_back(int'(bit_sum[ch][31]));
+              expected_end.push_back(longint'(dump.sample_index));
+            end
+            open_bit[ch] = 0;
+          end
+        end
+        last_end[ch] = longint'(dump.sample_index);
+      end
+
+      // Every channel synced on its planted edge, and every dump length made whole dumps
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        checks++;
+        if (!corr.channels[ch].bit_synced) fail($sformatf("channel %0d never reached bit sync", ch));
+      end
+      foreach (update_log[k])
+        if (update_log[k].update.kind == UPD_ALIGN) begin
+          checks++;
+          if (update_log[k].update.ms_offset != 1)
+            fail($sformatf("channel %0d aligned on bin %0d, the planted edge is bin 1",
+                           update_log[k].update.channel, update_log[k].update.ms_offset));
+        end
+      foreach (lengths[p]) begin
+        checks++;
+        if (!whole_dumps.exists(lengths[p])) fail($sformatf("no whole %0d ms dump after bit sync", lengths[p]));
+        else $display("[%0d] %0d ms dumps after bit sync: %0d", now(), lengths[p], whole_dumps[lengths[p]]);
+      end
+
+      // Compare the bits of each channel with the dumps and with the generator
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        int want[$], got[$];
+        mrl_satellite satellite;
+        satellite = rf.satellites[ch];
+        foreach (expected_channel[k]) if (expected_channel[k] == ch) want.push_back(k);
+        foreach (seen_channel[k]) if (seen_channel[k] == ch) got.push_back(k);
+        checks++;
+        if (got.size() != want.size() || want.size() == 0) begin
+          fail($sformatf("channel %0d pushed %0d bits, its dumps end %0d", ch, got.size(), want.size()));
+          continue;
+        end
+        foreach (want[j]) begin
+          int bit_number, polarity;
+          longint edge_number, truth_end;
+          real residual;
+          expect_equal($sformatf("channel %0d bit %0d end sample", ch, j), seen_end[got[j]], expected_end[want[j]]);
+          expect_equal($sformatf("channel %0d bit %0d sign", ch, j), seen_sign[got[j]], expected_sign[want[j]]);
+          edge_number = longint'($floor(satellite.chips_at(seen_end[got[j]]) / real'(CODE_LENGTH * MS_PER_BIT) + 0.5));
+          truth_end = last_before(satellite, real'(edge_number * CODE_LENGTH * MS_PER_BIT));
+          bit_number = int'((edge_number - 1) % satellite.data_bits.size());
+          residual = carrier_residual(satellite, corr.channels[ch].carrier, longint'(next_index));
+          polarity = ($cos(TWO_PI * residual) >= 0.0) ? 1 : -1;
+          $display("[%0d] channel %0d bit %0d: end %0d (truth %0d), sign %0d (generator %0d), carrier error %.3f cycle",
+                   now(), ch, bit_number, seen_end[got[j]], truth_end, seen_sign[got[j]],
+                   satellite.data_bits[bit_number], residual);
+          checks++;
+          if (seen_end[got[j]] < truth_end - 1 || seen_end[got[j]] > truth_end + 1)
+            fail($sformatf("channel %0d bit ends at sample %0d, generator edge after %0d", ch,
+                           seen_end[got[j]], truth_end));
+          checks++;
+          if (seen_sign[got[j]] != int'(satellite.data_bits[bit_number] * polarity < 0))
+            fail($sformatf("channel %0d bit %0d sign %0d, generator %0d, polarity %0d", ch, bit_number,
+                           seen_sign[got[j]], satellite.data_bits[bit_number], polarity));
+        end
+      end
+      expect_equal("dump errors", dump_errors, 0);
+      expect_equal("dumps straddling a bit edge", straddles, 0);
+      $display("[%0d] %0d bits compared over %.1f ms of signal", now(), seen_channel.size(),
+               real'(next_index) / real'(SAMPLES_PER_MS));
     endtask
 
     // Find the first init of a channel and tag after a given cycle
