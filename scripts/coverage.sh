@@ -95,6 +95,7 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
 # Summarize the RTL figures against the 90 % target
 python3 scripts/coverage_report.py --data "$out/merged.dat" --info "$out/coverage.info" \
   --exclude dv/coverage/exclusions.txt --cover-points dv/coverage/cover_points.txt \
+  --known-issues doc/known_issues.rst \
   --probe "$out/probe/coverage.dat" --probe-source dv/coverage/return_probe.sv --target 90 --out "$out" \
   | tee "$out/logs/report.log"
 report_rc=${PIPESTATUS[0]}

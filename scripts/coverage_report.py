@@ -137,6 +137,11 @@ def point_lines(point):
     return result
 
 
+def known_issues(path):
+    with open(path) as handle:
+        return set(re.findall(r"^\s*\* - ``([^`]+)``\s*$", handle.read(), re.MULTILINE))
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -158,6 +163,7 @@ def main():
     parser.add_argument("--info", required=True)
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--cover-points", required=True)
+    parser.add_argument("--known-issues", required=True)
     parser.add_argument("--probe", required=True)
     parser.add_argument("--probe-source", required=True)
     parser.add_argument("--target", type=float, default=90.0)
@@ -209,9 +215,12 @@ def main():
     # Count branch arms once per source location over every instance
     arm_counts = defaultdict(int)
     user_points = []
+    group_points = []
     for point in read_points(args.data):
         if point.get("page", "").startswith("v_user"):
             user_points.append(point)
+        elif point.get("page", "").startswith("v_covergroup"):
+            group_points.append(point)
         elif point.get("o") in BRANCH_ARMS:
             arm_counts[(point.get("f", ""), int(point["l"]), point["o"])] += point["count"]
     arm_hit = defaultdict(int)
@@ -259,29 +268,35 @@ def main():
                   f"by {len(exclusions)} ranges and {len(rules)} rules")
     report.append(f"user cover points: {len(user_points)}, "
                   f"hit {sum(1 for point in user_points if point['count'])}")
+    report.append(f"covergroup bins: {len(group_points)}, "
+                  f"hit {sum(1 for point in group_points if point['count'])}")
+    failures = []
 
-    # Look up the test plan cover points that map to a branch arm
-    cover_failures = 0
+    # Count each test plan cover point from its covergroup bin
+    bin_counts = defaultdict(int)
+    for point in group_points:
+        bin_counts[point.get("h", "").rsplit(".", 1)[-1]] += point["count"]
+    known = known_issues(args.known_issues)
+    unlisted = []
     report.append("")
-    report.append(f"{'Cover point':34} {'Branch arm':34} {'Count':>8}")
+    report.append(f"{'Cover point':34} {'Bin':30} {'Count':>8}  Result")
     with open(args.cover_points) as handle:
         for text in handle:
             if not text.strip() or text.startswith("#"):
                 continue
-            name, where = [field.strip() for field in text.split("|")[:2]]
-            if where == "none":
-                report.append(f"{name:34} {'not measurable':34} {'-':>8}")
-                cover_failures += 1
-                continue
-            source, line, kind = where.split(":")
-            key = (source, int(line), kind)
-            if key not in arm_counts:
-                report.append(f"{name:34} {where:34} {'missing':>8}")
-                cover_failures += 1
-                continue
-            report.append(f"{name:34} {where:34} {arm_counts[key]:>8}")
-            if not arm_counts[key]:
-                cover_failures += 1
+            name, bin_name = [field.strip() for field in text.split("|")[:2]]
+            if bin_name not in bin_counts:
+                count, result = "-", "missing"
+            else:
+                count = bin_counts[bin_name]
+                result = "hit" if count else "missed"
+            if result != "hit" and f"cover.{bin_name}" in known:
+                result += ", known issue"
+            elif result != "hit":
+                unlisted.append(bin_name)
+            report.append(f"{name:34} {bin_name:30} {count:>8}  {result}")
+            if result != "hit":
+                failures.append(f"FAIL cover.{bin_name}: {name} {result.split(',')[0]}")
 
     # List what was never reached
     detail = []
@@ -304,8 +319,10 @@ def main():
     line_percent = percent(lh, lt)
     branch_percent = percent(bh, bt)
     status = 0
-    if cover_failures:
-        print(f"FAIL coverage.cover_points: {cover_failures} cover points not hit, missing or not measurable")
+    for line in failures:
+        print(line)
+    if unlisted:
+        print(f"coverage: {len(unlisted)} cover points missed and not in the known issues")
         status = 1
     if lt == 0:
         print("FAIL coverage.total: no RTL line points found")

@@ -34,4 +34,8 @@ package mrl_monitor_pkg;
   // Lock inputs of the correlator in the baseband strobe cycle of each sample
   bit [2*NUM_CHANNELS-1:0] locks_at[bit [63:0]];
   int bound_monitors;
+
+  // Command slot flags of the last two cycles
+  bit [NUM_CHANNELS-1:0] cmd_busy_now;
+  bit [NUM_CHANNELS-1:0] cmd_busy_before;
 endpackage

@@ -6,6 +6,7 @@ package mrl_top_env_pkg;
   import mrl_model_pkg::*;
   import mrl_apb_pkg::*;
   import mrl_reg_pkg::*;
+  import mrl_cover_pkg::*;
 
   typedef struct {
     bit [63:0] index;
@@ -97,6 +98,12 @@ package mrl_top_env_pkg;
     longint epoch_fall_cycle;
     bit [63:0] next_before_fall;
 
+    // Cover point state
+    longint epoch_strobes[$];
+    longint flush_waits_until;
+    int refused_issue_channel;
+    longint pps_commit_cycle;
+
     function new(virtual mrl_top_if top_pins, virtual mrl_apb_if apb_pins, bit [63:0] seed);
       pins = top_pins;
       apb = new(apb_pins);
@@ -163,6 +170,10 @@ package mrl_top_env_pkg;
       last_event_level = 0;
       prev_penable = 0;
       overruns = 0;
+      epoch_strobes.delete();
+      flush_waits_until = -1;
+      refused_issue_channel = -1;
+      pps_commit_cycle = -100;
     endfunction
 
     // Hold reset for some cycles and release it on a falling edge
@@ -217,6 +228,8 @@ package mrl_top_env_pkg;
       if (apb.vif.pready && !(apb.vif.psel && apb.vif.penable) && apb.vif.pslverr)
         fail("o_pslverr outside an access phase");
 
+      cover_access(u);
+
       // Count measurement pops of this cycle after the epochs that fell in it
       if (apb.vif.psel && apb.vif.penable && !prev_penable && !apb.vif.pwrite &&
           apb.vif.paddr == regs.address("MEAS_DATA") && timing.fifo_words > 0)
@@ -237,14 +250,79 @@ package mrl_top_env_pkg;
     endfunction
 
     function void step_events(longint u);
+      int unsigned dropped_before;
+      dropped_before = timing.events_dropped;
       pins.event_in = event_level;
-      if (event_level && !last_event_level) void'(timing.event_at(u));
+      if (event_level && !last_event_level && !timing.event_at(u)) hit(EVENT_MERGE);
       last_event_level = event_level;
       timing.flush_entry_due(u);
+      if (timing.events_dropped != dropped_before) hit(EVENT_FIFO_OVERFLOW);
+    endfunction
+
+    // Cover the register accesses of the test plan at the pins
+    function void cover_access(longint u);
+      bit [31:0] data;
+      int op;
+      if (refused_issue_channel >= 0) begin
+        if (mrl_monitor_pkg::cmd_busy_now[refused_issue_channel] ||
+            mrl_monitor_pkg::cmd_busy_before[refused_issue_channel])
+          hit(BUSY_SLOT_REFUSAL);
+        refused_issue_channel = -1;
+      end
+      if (!(apb.vif.psel && apb.vif.penable)) return;
+
+      // Take a pop in its first access cycle
+      if (!prev_penable && !apb.vif.pwrite && apb.vif.paddr == regs.address("MEAS_DATA") &&
+          u <= flush_waits_until)
+        hit(POP_WHILE_FLUSH_WAITS);
+      if (!apb.vif.pready || !apb.vif.pwrite) return;
+      data = apb.vif.pwdata;
+
+      // Place a flush against the copy windows b + 6 to b + 91 of the taken epochs
+      if (apb.vif.paddr == regs.address("MEAS_CONTROL") && regs.get_field("MEAS_CONTROL_FLUSH", data)) begin
+        bit copying;
+        copying = 0;
+        foreach (epoch_strobes[k]) begin
+          if (u >= epoch_strobes[k] + 6 && u <= epoch_strobes[k] + 91) begin
+            copying = 1;
+            flush_waits_until = epoch_strobes[k] + 91;
+          end
+          if (u - epoch_strobes[k] >= 3 && u - epoch_strobes[k] <= 6) hit(FLUSH_NEAR_STROBE);
+        end
+        hit(copying ? FLUSH_DURING_COPY : FLUSH_BETWEEN_RECORDS);
+      end
+
+      // Judge a refused command against its slot in the next cycle, once the probe has seen it
+      op = int'(regs.get_field("CMD_ISSUE_OP", data));
+      if (apb.vif.paddr == regs.address("CMD_ISSUE") && apb.vif.pslverr &&
+          op inside {int'(CMD_START), int'(CMD_RATES), int'(CMD_PROFILE), int'(CMD_SPACING)})
+        refused_issue_channel = int'(regs.get_field("CMD_ISSUE_CHANNEL", data));
+    endfunction
+
+    // Judge a PPS period or offset commit with the model and cover its outcome
+    function bit judge_commit(bit is_offset, longint value, longint w);
+      longint change;
+      bit [79:0] horizon;
+      bit enabled, in_time, still_ahead, refused;
+      change = is_offset ? value : value - timing.pps_period;
+      horizon = 80'(w + timing.pps_guard) << 16;
+      enabled = timing.pps_enable;
+      in_time = timing.target > horizon;
+      still_ahead = $signed(81'(timing.target) + 81'(change)) > $signed({1'b0, horizon});
+      foreach (timing.edges[k])
+        if (timing.edges[k].edge_cycle >= w - 1 && timing.edges[k].edge_cycle <= w + 1)
+          hit(PPS_COMMIT_AROUND_EDGE);
+      pps_commit_cycle = w;
+      refused = timing.commit(is_offset, value, w);
+      if (enabled && refused && is_offset) hit(PPS_OFFSET_REFUSED);
+      if (enabled && !refused && !in_time) hit(PPS_COMMIT_DEFERRED);
+      if (enabled && !refused && in_time && !still_ahead) hit(PPS_COMMIT_TARGET_PAST);
+      return refused;
     endfunction
 
     function void step_sample(sample_t sample_value);
       epoch_outcome_e outcome;
+      bit both, close, exact;
       epoch_header_t header;
       header.sequence_count = timing.sequence_count;
       header.dropped = timing.dropped;
@@ -253,8 +331,17 @@ package mrl_top_env_pkg;
         epoch_fall_cycle = sample_value.stamp + 2;
         next_before_fall = timing.next_periodic;
       end
+      both = timing.periodic && sample_value.index == timing.next_periodic && timing.oneshot &&
+             sample_value.index == timing.oneshot_index;
+      close = timing.have_taken && sample_value.index - timing.last_taken < mrl_time_model::MIN_SPACING;
+      exact = timing.have_taken && sample_value.index - timing.last_taken == mrl_time_model::MIN_SPACING;
       outcome = timing.epoch_at(sample_value.index);
+      if (both) hit(EPOCHS_ON_ONE_SAMPLE);
+      if (outcome == EPOCH_TAKEN && exact) hit(EPOCH_AT_32);
+      if (outcome == EPOCH_DROPPED) hit(close ? EPOCH_BELOW_32 : FIFO_ROOM_RULE);
       if (outcome == EPOCH_TAKEN) begin
+        epoch_strobes.push_back(sample_value.stamp + 2);
+        if (epoch_strobes.size() > 4) void'(epoch_strobes.pop_front());
         corr.request_epoch(sample_value.index);
         headers[sample_value.index] = header;
         taken.push_back(sample_value.index);
@@ -409,6 +496,7 @@ package mrl_top_env_pkg;
           fail($sformatf("o_pps is %b in cycle %0d, model %b", level, u, timing.pps_level(u)));
         if (edge_now && (last_pps || !level)) fail($sformatf("no PPS edge in cycle %0d", u));
       end
+      if (edge_now && u == pps_commit_cycle + 1) hit(PPS_COMMIT_AROUND_EDGE);
       if (level && !last_pps) begin
         pps_edges_seen++;
         pps_rise_cycles.push_back(u);

@@ -663,7 +663,7 @@ package mrl_top_test_pkg;
       write_reg({base, "_LO"}, value[31:0]);
       regs.write({base, "_HI"}, 32'(value[47:32]), error);
       w = last_access();
-      expected = timing.commit(is_offset, value, w);
+      expected = judge_commit(is_offset, value, w);
       checks++;
       if (error != expected)
         fail($sformatf("%s commit %0d in cycle %0d: PSLVERR %b, model %b", base, value, w, error, expected));
@@ -678,7 +678,7 @@ package mrl_top_test_pkg;
       while (now() < w - 3) wait_cycles(1);
       regs.write({base, "_HI"}, 32'(value[47:32]), error);
       expect_equal("commit cycle", last_access(), w);
-      expected = timing.commit(is_offset, value, last_access());
+      expected = judge_commit(is_offset, value, last_access());
       checks++;
       if (error != expected)
         fail($sformatf("%s commit in cycle %0d: PSLVERR %b, model %b", base, last_access(), error, expected));
@@ -1061,10 +1061,16 @@ package mrl_top_test_pkg;
             pins.rst_n = 0;
             in_reset = 1;
           end
-          // Reset while a record is copied
+          // Reset while a record is copied, with room in the FIFO so that the epoch is taken
           1: begin
-            while (next_index <= timing.next_periodic) wait_cycles(1);
-            wait_cycles(4);
+            int count;
+            bit [63:0] epoch;
+            drain_records(count);
+            epoch = timing.next_periodic;
+            while (next_index <= epoch) wait_cycles(1);
+            wait_cycles(40);
+            checks++;
+            if (!headers.exists(epoch)) fail($sformatf("epoch at sample %0d before the reset was not taken", epoch));
             @(negedge pins.clk);
             pins.rst_n = 0;
             in_reset = 1;
