@@ -124,7 +124,44 @@ package mrl_e2e_env_pkg;
       $display("  e2e.%s: start", name);
     endfunction
 
+    // Every track dump after bit sync must lie inside one bit, by its own counters and by the truth
+    function void check_bit_edges();
+      longint last_end[string];
+      int synced;
+      synced = 0;
+      foreach (dumps[k]) begin
+        int ch, s;
+        string run;
+        dump_t dump;
+        ch = dumps[k].channel;
+        dump = dumps[k].dump;
+        run = $sformatf("%0d.%0d", ch, dump.tag);
+        s = channel_satellite[ch];
+        if (dump.bit_synced && dump.mode == MODE_TRACK) begin
+          synced++;
+          check(int'(dump.ms_in_bit) + int'(dump.length_ms) <= MS_PER_BIT,
+                $sformatf("channel %0d dump at sample %0d straddles a bit edge (ms %0d, length %0d)", ch,
+                          dump.sample_index, dump.ms_in_bit, dump.length_ms));
+
+          // Allow two samples of code tracking error at either end
+          if (s >= 0 && last_end.exists(run)) begin
+            real first_chips, last_chips;
+            first_chips = chips_at(s, last_end[run] + 3);
+            last_chips = chips_at(s, longint'(dump.sample_index) - 2);
+            check($floor(first_chips / real'(CODE_LENGTH * MS_PER_BIT)) ==
+                  $floor(last_chips / real'(CODE_LENGTH * MS_PER_BIT)),
+                  $sformatf("channel %0d dump of samples %0d to %0d holds a bit edge of its satellite", ch,
+                            last_end[run] + 1, dump.sample_index));
+          end
+        end
+        last_end[run] = longint'(dump.sample_index);
+      end
+      $display("  e2e.%s: %0d dumps, %0d after bit sync, checked against the bit edges", test_name,
+               dumps.size(), synced);
+    endfunction
+
     function void end_test();
+      check_bit_edges();
       checks++;
       if (lane_errors != 0 || repeat_errors != 0)
         fail($sformatf("visit order: %0d lane and %0d repeat errors, first: %s", lane_errors,

@@ -18,6 +18,11 @@ package mrl_e2e_obs_pkg;
   } update_seen_t;
 
   typedef struct {
+    int channel;
+    dump_t dump;
+  } dump_seen_t;
+
+  typedef struct {
     ch_cmd_t command;
     bit from_handover;
     longint cycle;
@@ -35,6 +40,7 @@ package mrl_e2e_obs_pkg;
   update_seen_t updates[$];
   command_seen_t commands[$];
   command_seen_t waiting_commands[$];
+  dump_seen_t dumps[$];
 
   longint bb_strobes;
   longint last_bb_index;
@@ -53,6 +59,7 @@ package mrl_e2e_obs_pkg;
     updates.delete();
     commands.delete();
     waiting_commands.delete();
+    dumps.delete();
     bb_strobes = 0;
     last_bb_index = -1;
     first_bb_cycle = -1;

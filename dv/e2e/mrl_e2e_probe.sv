@@ -17,7 +17,10 @@ module mrl_e2e_probe (
     input logic i_loop_upd_valid,
     input mrl_pkg::ch_upd_t i_loop_upd,
     input logic i_ffe_upd_valid,
-    input mrl_pkg::ch_upd_t i_ffe_upd
+    input mrl_pkg::ch_upd_t i_ffe_upd,
+    input mrl_pkg::channel_t i_loop_mbox_sel,
+    input logic i_loop_mbox_pop,
+    input mrl_pkg::dump_t i_loop_mbox
 );
   import mrl_pkg::*;
   import mrl_e2e_obs_pkg::*;
@@ -56,6 +59,7 @@ module mrl_e2e_probe (
         updates.push_back('{update: i_loop_upd, from_handover: 0, cycle: mrl_apb_pkg::bench_cycle});
       if (i_ffe_upd_valid)
         updates.push_back('{update: i_ffe_upd, from_handover: 1, cycle: mrl_apb_pkg::bench_cycle});
+      if (i_loop_mbox_pop) dumps.push_back('{channel: int'(i_loop_mbox_sel), dump: i_loop_mbox});
     end
   end
 endmodule
@@ -75,5 +79,8 @@ bind mrl_corr mrl_e2e_probe u_e2e_probe (
     .i_loop_upd_valid(i_loop_upd_valid),
     .i_loop_upd(i_loop_upd),
     .i_ffe_upd_valid(i_ffe_upd_valid),
-    .i_ffe_upd(i_ffe_upd)
+    .i_ffe_upd(i_ffe_upd),
+    .i_loop_mbox_sel(i_loop_mbox_sel),
+    .i_loop_mbox_pop(i_loop_mbox_pop),
+    .i_loop_mbox(o_loop_mbox)
 );

@@ -1450,9 +1450,18 @@ package mrl_top_test_pkg;
 
       // Every channel synced on its planted edge, and every dump length made whole dumps
       for (int ch = 0; ch < CHANNELS; ch++) begin
+        bit [31:0] status;
+        bit error;
         checks++;
         if (!corr.channels[ch].bit_synced) fail($sformatf("channel %0d never reached bit sync", ch));
+        apb.read(regs.indexed("LOOP_CH_STATUS", ch), status, error);
+        expect_equal($sformatf("LOOP_CH_STATUS_%0d BITSYNC_DONE", ch),
+                     {error, regs.get_field("LOOP_CH_STATUS_BITSYNC_DONE", status)}, 1);
+        expect_equal($sformatf("LOOP_CH_STATUS_%0d BITSYNC_BIN", ch),
+                     regs.get_field("LOOP_CH_STATUS_BITSYNC_BIN", status), 1);
       end
+      read_expect("LOOP_BIT_FIFO_STATUS", 0, "after the pops");
+      read_expect("LOOP_BIT_FIFO_DROPPED", 0, "after the pops");
       foreach (update_log[k])
         if (update_log[k].update.kind == UPD_ALIGN) begin
           checks++;
