@@ -28,14 +28,14 @@ Output in ``build/coverage``      Contents
 
 The script exits with a non-zero status when a bench fails to build or run, when a bench leaves no
 data, when the total line or branch figure is below 90 %, or when a test plan cover point is not hit
-or cannot be measured.
+and not listed in the known issues.
 
-The unit benches take two empty make variables for the coverage build. ``COVERAGE_FLAGS`` is added
+The benches take two empty make variables for the coverage build. ``COVERAGE_FLAGS`` is added
 to the Verilator command, and ``COVERAGE_DIR`` names the folder that receives the data files. The
 build folder variable of each bench (``CORR_BUILD``, ``TOP_BUILD`` and so on) is set on the make
 command line, so the normal test build is untouched. The acquisition bench has no such hook yet. Its
 flags are passed through ``ACQ_SIM_FLAGS``, and its data file is collected from the working folder.
-The end-to-end bench is not included because its run script is not in the repository.
+The end-to-end bench writes one data file per test.
 
 What is counted
 ---------------
@@ -100,25 +100,14 @@ counts stay at zero. A Verilator release that counts them will switch the rule o
 Test plan cover points
 ----------------------
 
-The cover points of the test plan are not written as covergroups or cover properties, so no user
-point exists. Six of them are tied to the branch arm that can only be taken in that situation and
-are counted from the merged data. The rest depend on a cycle distance, on two conditions in one
-cycle or on a combinational expression, which line coverage cannot see. They need a cover property
-or covergroup in the top-level bench, and until then the script reports them as not measurable.
+Each cover point of the test plan is a bin of the covergroup in ``dv/coverage/mrl_cover_pkg.sv``,
+and ``dv/coverage/cover_points.txt`` names the bin of each point. The top-level and end-to-end
+benches sample the bins (the test plan says where), and Verilator writes them to the coverage data
+file as covergroup points, which the script reads by bin name. Verilator's ``get_coverage()``
+returns 0 and ignores ``binsof``, so no figure is taken from the simulation itself.
 
-================================ ====================================== ======
-Cover point                      Branch arm                             Count
-================================ ====================================== ======
-Busy slot refusal                ``mrl_csr.sv`` 276, ``elsif``          692
-FIFO room rule                   ``mrl_time.sv`` 386, ``if``            227
-Flush during a copy              ``mrl_csr_meas.sv`` 179, ``if``        3
-Flush between records            ``mrl_csr_meas.sv`` 179, ``else``      10
-Event merge                      ``mrl_csr.sv`` 449, ``if``             18
-Event FIFO overflow              ``mrl_csr.sv`` 452, ``if``             3
-================================ ====================================== ======
-
-Note that the arm for the FIFO room rule counts every dropped epoch, including those dropped because
-the latch bank was busy, so it shows that the drop path ran but not which rule caused it.
+The report lists every point as hit, missed or missing (no bin in the data). A point that is not
+hit fails the run unless ``doc/known_issues.rst`` lists it as ``cover.<bin>``.
 
 Uncovered areas
 ---------------

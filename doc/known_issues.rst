@@ -25,9 +25,6 @@ Failing tests
        predicts the leak from a clean replica at exactly the frequency difference, and at T = 10 ms
        the leak's code phase moves with a few hertz of frequency error, so the prediction lands 407
        samples from the observed leak and the PRN is not demoted.
-   * - ``coverage.cover_points``
-     - 16 of the test plan's 22 cover points are not measured, because they need cover properties or
-       covergroups in the top-level bench. The other 6 map to RTL branch arms and are hit.
    * - ``acq.strong_with_weak``
      - A 40 dB-Hz satellite 20 dB below a strong one is hidden, because its best cell is chosen before
        the cross-correlation check and a leak of the strong satellite near 1 kHz wins it. Leak-only
@@ -162,10 +159,19 @@ Weaknesses and untested paths
        that window to 256 plus the new length in dumps, and its sum is still judged against the
        threshold times the new length, so a loss of lock can be reported late. A change of profile
        restarts both windows.
-   * - Top-level data bits for every dump length
-     - The loop bench checks bit sync, data bits and their end sample indices for dumps of 1, 2, 4,
-       5, 10 and 20 ms. The sample-level runs through the whole block (``e2e.cold_start``) cover one
-       dump length.
+   * - Top-level data bits
+     - ``top.data_bits_short`` and ``top.data_bits_long`` score one whole bit per channel, because the
+       first whole bit after bit sync ends 41 ms after the start and the next one would pass the
+       60 ms limit of a sample-level run.
+   * - Data-bit FIFO overflow through the registers
+     - Not tested at the top level. Sixteen channels push at most 32 bits within 60 ms, so no
+       sample-level run reaches the 33rd bit. The loop bench checks the overflow at the ``mrl_loop``
+       ports, but ``LOOP_BIT_FIFO_DROPPED``, the sticky flag and the data-bit interrupt level of
+       ``LOOP_BIT_FIFO_CONFIG`` have no test.
+   * - Loop status registers
+     - ``LOOP_CH_LOCK_SUM``, ``LOOP_CH_CN0_SUM``, ``LOOP_CH_PROMPT_I``, ``LOOP_CH_PROMPT_Q``,
+       ``LOOP_CH_CARRIER_STEP`` and ``LOOP_CH_CODE_STEP`` are printed by the end-to-end bench but
+       compared with nothing at the top level.
    * - Leak prediction after a long search
      - A long search measures every detected PRN again on a fresh capture before the
        cross-correlation check, but each PRN on its own capture, so the strong PRN's code phase can

@@ -20,7 +20,7 @@ them alone.
    make test-top TOP_TESTS=measure,pps TOP_SEED=7   # a list of tests, another seed
 
 Each test prints progress lines, then ``PASS top.<name>`` or ``FAIL top.<name>: <reason>``. A cycle
-watchdog prints ``FAIL top.watchdog`` if a test hangs. Assertions in the RTL are enabled, and a failed
+watchdog prints ``FAIL top.watchdog`` if one test runs for more than 6,000,000 cycles. Assertions in the RTL are enabled, and a failed
 assertion stops the run.
 
 Components
@@ -37,6 +37,8 @@ Component                       Contents
                                 ``include/mrl_regs.h`` by name, so the header itself is tested
 ``mrl_monitor_pkg``,            Probe bound into ``mrl_corr`` that records the lane visit points, the
 ``mrl_corr_probe``              commands, the loop updates and the mailbox pops
+``mrl_cover_pkg``,              Covergroup of the test plan cover points, and a module bound into
+``mrl_pin_cover``               ``mrl_top`` that samples the reset cover points at the pins
 ``mrl_top_env_pkg``             Per-cycle stimulus and checks, scoreboard for records and dumps
 ``mrl_top_test_pkg``            The tests
 =============================== ===================================================================
@@ -48,7 +50,8 @@ unit variance per component is added at the satellite's C/N0. The amplitude is
 with fs = 16.368 MHz. The sum is quantized to 2-bit sign-magnitude with the magnitude threshold at one
 noise sigma. The real format puts the signal on an IF (4.092 MHz by default), and the complex format
 on I and Q. A band-limited option passes the code through a three-tap FIR ([0.25, 0.5, 0.25] at
-1/16 chip spacing).
+1/16 chip spacing). The generator's sample count restarts at 0 with the reset of every test,
+so a start placed on a satellite's code epoch matches the samples that the satellite produces.
 
 Reference model
 ---------------
@@ -90,6 +93,8 @@ Checks made in every test
   none.
 * APB. In every cycle, ``o_pslverr`` must not be high without ``o_pready``, and ``o_prdata`` must be 0
   outside read access cycles.
+* Bit edges. A mailbox pop with ``bit_synced`` set must have ``ms_in_bit + length_ms`` of at most
+  20, so no dump after bit sync straddles a bit edge.
 
 Tests
 =====
@@ -157,8 +162,8 @@ Tests
        its condition holds, ``o_irq`` in the cycle of a PPS edge, and ``EPOCH_DROPPED``
      - APB, interrupts
    * - reset
-     - ``i_rst_n`` asserted during an APB access phase, during a record copy and during a PPS
-       pulse, with ``o_pready``, ``o_pps`` and ``o_irq`` low throughout, then an APB access and a
+     - ``i_rst_n`` asserted during an APB access phase, 40 cycles into the copy of a record taken
+       with room in the FIFO, and during a PPS pulse, with ``o_pready``, ``o_pps`` and ``o_irq`` low throughout, then an APB access and a
        sample strobe in the first cycle after release, and a one-shot epoch whose stamp proves that
        strobe was sample 0
      - reset
@@ -207,36 +212,130 @@ Tests
        accepted and leave the state 0 with outcome CANCELLED. Visit and dump checks are off in this
        test because the model does not follow a channel started by the handover unit
      - handover, commands
+   * - data_bits_short, data_bits_long
+     - Eight satellites at 45 to 48 dB-Hz, each started in track on channels 0 to 7 at a code epoch
+       with the generator's code phase, carrier phase and rates, two channels on each loop profile.
+       The profiles dump every 1, 2, 4 and 5 ms in data_bits_short and every 10, 20, 2 and 4 ms in
+       data_bits_long, with the gains of ``close_loops`` and a bit-sync threshold and margin of 1.
+       Each satellite's first bit edge falls on the channel's first ms boundary with a sign change,
+       so every channel must align on bin 1 (``LOOP_CH_STATUS``). Every dump after bit sync must end
+       on a multiple of its dump length, hold no bit edge of the generator (one sample of slack at
+       each end) and end on the generator's ms of the bit. The one whole bit per channel that fits
+       in 42 ms of signal must match, in sign and end sample, the bit that the specification's
+       data-bit rule builds from the channel's dumps, end within one sample of the generator's bit
+       edge, and carry the generator's bit through the carrier phase polarity. Every dump length
+       must give at least one whole dump
+     - data bits, invariant
 
 Cover points
 ============
 
-================================ ======================================================== ===========
-Cover point                      Where it is hit                                          Test
-================================ ======================================================== ===========
-Late start                       START index below the apply sample                       visits, interrupts
-IDLE replacing a waiting command START and IDLE issued with the sample stream stopped     registers
-Busy slot refusal                RATES to a channel whose slot holds a command            registers
-Epochs on one sample             periodic and one-shot on the same index                  epoch_spacing
-Epoch at exactly 32 samples      one-shot 32 samples after the last taken epoch           epoch_spacing
-Epoch below 32 samples           one-shot 10 samples after a periodic epoch               epoch_spacing
-FIFO room rule                   third epoch with 172 words in the FIFO                   epoch_spacing
-Flush during a copy              flush written while ``COPYING`` reads 1                  epoch_spacing
-Flush between records            flush with ``COPYING`` clear                             firmware_restart
-Flush next to an epoch strobe    flush completing 3 to 6 cycles after the strobe          epoch_spacing
-Pop while a flush waits          ``MEAS_DATA`` read with ``FLUSH_PENDING`` set            epoch_spacing
-PPS commit around an edge        high word completing in cycle c - 1, c and c + 1         pps
-PPS commit deferred by the guard commit less than G before the edge                       pps
-PPS commit with target in past   period cut larger than the time left to the guard        pps
-PPS offset refused               interval below width plus guard                          pps
-Event merge                      events 4 to 14 cycles apart                              events
-Event FIFO overflow              11 entries without a pop                                 events
-Dump in service at idle          IDLE completing 5 cycles after the loop engine's pop     restart
-Reset in an access phase         ``i_rst_n`` low with ``i_penable`` high                  reset
-Reset during a record copy       ``i_rst_n`` low 4 cycles after an epoch strobe           reset
-Reset during a PPS pulse         ``i_rst_n`` low 100 cycles into a 300-cycle pulse        reset
-Access and strobe in cycle 0     setup phase and strobe in the first cycle after reset    reset
-================================ ======================================================== ===========
+Every cover point is one bin of the covergroup ``cp_test_plan`` in ``mrl_cover_pkg``. The benches
+sample a bin when they see its situation, either at the pins and the ``mrl_corr`` ports named in the
+interface specification, or in the reference model while it judges the stimulus. A judgement of the
+model counts only because the same test compares the design's answer with the model's (PSLVERR,
+edge cycle, record, dropped count). ``make coverage`` reads the bins from the coverage data, and
+each bench prints a ``cover:`` line when a bin is hit for the first time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 38 14
+
+   * - Cover point
+     - Bin
+     - Sampled when
+     - Test
+   * - Late start
+     - ``late_start``
+     - ``o_late_start`` of ``mrl_corr`` pulses
+     - visits
+   * - IDLE replacing a waiting command
+     - ``idle_replaces_waiting``
+     - ``CMD_IDLE`` reaches ``i_cmd`` of a channel whose ``o_cmd_busy`` is high, outside a strobe cycle
+     - registers
+   * - Busy slot refusal
+     - ``busy_slot_refusal``
+     - START, RATES, PROFILE or SPACING gets PSLVERR while the channel's ``o_cmd_busy`` is high
+     - registers
+   * - Epochs on one sample
+     - ``epochs_on_one_sample``
+     - periodic and one-shot epochs due on the same sample
+     - epoch_spacing
+   * - Epoch at exactly 32 samples
+     - ``epoch_at_32``
+     - epoch taken 32 samples after the last taken one
+     - epoch_spacing
+   * - Epoch below 32 samples
+     - ``epoch_below_32``
+     - epoch dropped for the minimum spacing
+     - epoch_spacing
+   * - FIFO room rule
+     - ``fifo_room_rule``
+     - epoch dropped for lack of FIFO room
+     - epoch_spacing
+   * - Flush during a copy
+     - ``flush_during_copy``
+     - ``FLUSH`` written in cycles b + 6 to b + 91
+     - epoch_spacing
+   * - Flush between records
+     - ``flush_between_records``
+     - ``FLUSH`` written outside every copy window
+     - firmware_restart
+   * - Flush next to an epoch strobe
+     - ``flush_near_strobe``
+     - ``FLUSH`` written 3 to 6 cycles after b
+     - epoch_spacing
+   * - Pop while a flush waits
+     - ``pop_while_flush_waits``
+     - ``MEAS_DATA`` access while a flush written during a copy still waits
+     - epoch_spacing
+   * - PPS commit around an edge
+     - ``pps_commit_around_edge``
+     - high word completing in cycle c - 1, c or c + 1 of an edge in cycle c
+     - pps
+   * - PPS commit deferred by the guard
+     - ``pps_commit_deferred``
+     - accepted commit with the target already within the guard
+     - pps
+   * - PPS commit with target in past
+     - ``pps_commit_target_past``
+     - accepted commit whose new target would fall within the guard
+     - pps
+   * - PPS offset refused
+     - ``pps_offset_refused``
+     - offset commit refused while PPS is enabled
+     - pps
+   * - Event merge
+     - ``event_merge``
+     - event merged into the open entry
+     - events
+   * - Event FIFO overflow
+     - ``event_fifo_overflow``
+     - entry dropped by a full event FIFO
+     - events
+   * - Dump in service at idle
+     - ``dump_in_service_at_idle``
+     - ``o_went_idle`` between a loop pop of the channel and its update, within 256 cycles
+     - restart
+   * - Reset in an access phase
+     - ``reset_in_access``
+     - ``i_rst_n`` low with ``i_psel`` and ``i_penable`` high
+     - reset
+   * - Reset during a record copy
+     - ``reset_during_copy``
+     - ``i_rst_n`` falls while ``o_latch_busy`` of ``mrl_corr`` is high
+     - reset
+   * - Reset during a PPS pulse
+     - ``reset_during_pulse``
+     - ``i_rst_n`` falls while ``o_pps`` is high
+     - reset
+   * - Access and strobe in cycle 0
+     - ``access_and_strobe_in_cycle_0``
+     - setup phase and ``i_sample_valid`` in the first cycle after release
+     - reset
+
+Here b is the baseband strobe cycle of a taken epoch, whose record the interface specification places
+in cycles b + 6 to b + 91.
 
 Results
 =======
@@ -772,10 +871,13 @@ wrong header entry fails the test.
 
 A probe is bound into ``mrl_corr``. It reads the observation points ``lane_visit_valid``,
 ``lane_visit_channel`` and ``lane_visit_index`` and the ports ``i_cmd``, ``i_ffe_cmd``,
-``i_loop_upd``, ``i_ffe_upd``, ``i_bb_valid`` and ``i_bb_index``. From the visits it builds, for
-every channel, the runs of consecutive sample indices, so a lost or repeated sample shows as a
-broken run. The commands give the sample at which each command applied, and the updates give the
-switch to track, the refined handover frequency and the bit-sync alignment.
+``i_loop_upd``, ``i_ffe_upd``, ``i_bb_valid``, ``i_bb_index`` and the loop mailbox pops. From the
+visits it builds, for every channel, the runs of consecutive sample indices, so a lost or repeated
+sample shows as a broken run. The commands give the sample at which each command applied, and the
+updates give the switch to track, the refined handover frequency and the bit-sync alignment. At the
+end of every test, each track dump made after bit sync must have ``ms_in_bit + length_ms`` of at
+most 20 and, on a channel with a satellite, hold no bit edge of the generator. Two samples of slack
+at each end allow for the code tracking error.
 
 Running the tests
 -----------------
