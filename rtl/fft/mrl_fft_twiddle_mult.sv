@@ -26,6 +26,7 @@ module mrl_fft_twiddle_mult
   localparam int EXPONENT_W = TWIDDLE_LOG2_POINTS;
   localparam int EXPONENT_SCALE = TWIDDLE_LOG2_POINTS - LOG2_GROUP;
   localparam int OFFSET_W = LOG2_GROUP - 2;
+  localparam int TABLE_INDEX_W = LOG2_GROUP > 3 ? LOG2_GROUP - 3 : 1;
   localparam int TWIDDLE_W = TWIDDLE_MAG_W + 1;
   localparam int LOW_W = 8;
   localparam int HIGH_W = TWIDDLE_W - LOW_W;
@@ -35,46 +36,50 @@ module mrl_fft_twiddle_mult
   localparam logic signed [ROUNDED_W-1:0] DATA_MIN = -(ROUNDED_W'(1) <<< (DATA_W - 1));
   localparam logic signed [ROUNDED_W-1:0] DATA_MAX = (ROUNDED_W'(1) <<< (DATA_W - 1)) - 1;
 
-  logic        [    LOG2_POINTS-1:0] position_r;
-  logic        [    LOG2_POINTS-1:0] position;
-  logic        [                1:0] quarter;
-  logic        [       OFFSET_W-1:0] offset;
-  logic        [       OFFSET_W+1:0] group_exponent;
-  logic        [     EXPONENT_W-1:0] exponent;
-  logic        [                2:0] octant;
-  logic        [ OCTANT_INDEX_W-1:0] octant_index;
-  logic        [2*TWIDDLE_MAG_W-1:0] octant_value;
-  logic signed [      TWIDDLE_W-1:0] base_cos;
-  logic signed [      TWIDDLE_W-1:0] base_sin;
-  logic signed [      TWIDDLE_W-1:0] twiddle_cos;
-  logic signed [      TWIDDLE_W-1:0] twiddle_sin;
+  logic        [   LOG2_POINTS-1:0] position_r;
+  logic        [   LOG2_POINTS-1:0] position;
+  logic        [               1:0] quarter;
+  logic        [      OFFSET_W-1:0] offset;
+  logic        [      OFFSET_W+1:0] group_exponent;
+  logic        [    EXPONENT_W-1:0] exponent;
+  logic        [               2:0] octant;
+  logic        [OCTANT_INDEX_W-1:0] octant_index;
+  logic                             diagonal;
+  logic        [ TABLE_INDEX_W-1:0] table_index;
+  logic        [ TWIDDLE_MAG_W-1:0] table_cos;
+  logic        [ TWIDDLE_MAG_W-1:0] table_sin;
+  logic signed [     TWIDDLE_W-1:0] base_cos;
+  logic signed [     TWIDDLE_W-1:0] base_sin;
+  logic signed [     TWIDDLE_W-1:0] twiddle_cos;
+  logic signed [     TWIDDLE_W-1:0] twiddle_sin;
 
   // Pipeline registers
-  logic                              valid_r        [4];
-  logic                              first_r        [4];
-  logic                              inverse_r      [4];
-  logic signed [         DATA_W-1:0] index_re_r;
-  logic signed [         DATA_W-1:0] index_im_r;
-  logic        [                2:0] octant_r;
-  logic        [ OCTANT_INDEX_W-1:0] octant_index_r;
-  logic signed [         DATA_W-1:0] a_r;
-  logic signed [         DATA_W-1:0] b_r;
-  logic signed [      TWIDDLE_W-1:0] cos_r;
-  logic signed [      TWIDDLE_W-1:0] sin_r;
-  logic signed [      PARTIAL_W-1:0] a_cos_high_r;
-  logic signed [      PARTIAL_W-1:0] a_cos_low_r;
-  logic signed [      PARTIAL_W-1:0] a_sin_high_r;
-  logic signed [      PARTIAL_W-1:0] a_sin_low_r;
-  logic signed [      PARTIAL_W-1:0] b_cos_high_r;
-  logic signed [      PARTIAL_W-1:0] b_cos_low_r;
-  logic signed [      PARTIAL_W-1:0] b_sin_high_r;
-  logic signed [      PARTIAL_W-1:0] b_sin_low_r;
-  logic signed [      PRODUCT_W-1:0] product_re;
-  logic signed [      PRODUCT_W-1:0] product_im;
-  logic signed [      ROUNDED_W-1:0] rounded_re;
-  logic signed [      ROUNDED_W-1:0] rounded_im;
-  logic                              saturate_re;
-  logic                              saturate_im;
+  logic                             valid_r        [4];
+  logic                             first_r        [4];
+  logic                             inverse_r      [4];
+  logic signed [        DATA_W-1:0] index_re_r;
+  logic signed [        DATA_W-1:0] index_im_r;
+  logic        [               2:0] octant_r;
+  logic                             diagonal_r;
+  logic        [ TABLE_INDEX_W-1:0] table_index_r;
+  logic signed [        DATA_W-1:0] a_r;
+  logic signed [        DATA_W-1:0] b_r;
+  logic signed [     TWIDDLE_W-1:0] cos_r;
+  logic signed [     TWIDDLE_W-1:0] sin_r;
+  logic signed [     PARTIAL_W-1:0] a_cos_high_r;
+  logic signed [     PARTIAL_W-1:0] a_cos_low_r;
+  logic signed [     PARTIAL_W-1:0] a_sin_high_r;
+  logic signed [     PARTIAL_W-1:0] a_sin_low_r;
+  logic signed [     PARTIAL_W-1:0] b_cos_high_r;
+  logic signed [     PARTIAL_W-1:0] b_cos_low_r;
+  logic signed [     PARTIAL_W-1:0] b_sin_high_r;
+  logic signed [     PARTIAL_W-1:0] b_sin_low_r;
+  logic signed [     PRODUCT_W-1:0] product_re;
+  logic signed [     PRODUCT_W-1:0] product_im;
+  logic signed [     ROUNDED_W-1:0] rounded_re;
+  logic signed [     ROUNDED_W-1:0] rounded_im;
+  logic                             saturate_re;
+  logic                             saturate_im;
 
   // Track the input position
   assign position = i_first ? '0 : position_r;
@@ -100,20 +105,64 @@ module mrl_fft_twiddle_mult
       OCTANT_INDEX_W'((1 << (EXPONENT_W - 3)) - exponent[EXPONENT_W-4:0]) :
       OCTANT_INDEX_W'(exponent[EXPONENT_W-4:0]);
 
-  // Register the folded index with the operands, to keep the table lookup in a cycle of its own
+  // Split off the 45 degree point and scale the index to the table of the group
+  assign diagonal = octant_index[OCTANT_INDEX_W-1];
+  assign table_index = TABLE_INDEX_W'({1'b0, octant_index[OCTANT_INDEX_W-2:0]} >> EXPONENT_SCALE);
+
+  // Register the table index with the operands, to keep the table lookup in a cycle of its own
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      index_re_r     <= i_re;
-      index_im_r     <= i_im;
-      octant_r       <= octant;
-      octant_index_r <= octant_index;
+      index_re_r    <= i_re;
+      index_im_r    <= i_im;
+      octant_r      <= octant;
+      diagonal_r    <= diagonal;
+      table_index_r <= table_index;
     end
   end
 
-  // Look up the table and rebuild cosine and sine of the full angle
-  assign octant_value = twiddle_octant(octant_index_r);
-  assign base_cos = TWIDDLE_W'(octant_value[2*TWIDDLE_MAG_W-1:TWIDDLE_MAG_W]);
-  assign base_sin = TWIDDLE_W'(octant_value[TWIDDLE_MAG_W-1:0]);
+  // Look up the table of the group
+  case (LOG2_GROUP)
+    3: begin : g_table_8
+      assign table_cos = cosine_8(table_index_r);
+      assign table_sin = sine_8(table_index_r);
+    end
+    4: begin : g_table_16
+      assign table_cos = cosine_16(table_index_r);
+      assign table_sin = sine_16(table_index_r);
+    end
+    5: begin : g_table_32
+      assign table_cos = cosine_32(table_index_r);
+      assign table_sin = sine_32(table_index_r);
+    end
+    6: begin : g_table_64
+      assign table_cos = cosine_64(table_index_r);
+      assign table_sin = sine_64(table_index_r);
+    end
+    7: begin : g_table_128
+      assign table_cos = cosine_128(table_index_r);
+      assign table_sin = sine_128(table_index_r);
+    end
+    8: begin : g_table_256
+      assign table_cos = cosine_256(table_index_r);
+      assign table_sin = sine_256(table_index_r);
+    end
+    9: begin : g_table_512
+      assign table_cos = cosine_512(table_index_r);
+      assign table_sin = sine_512(table_index_r);
+    end
+    10: begin : g_table_1024
+      assign table_cos = cosine_1024(table_index_r);
+      assign table_sin = sine_1024(table_index_r);
+    end
+    11: begin : g_table_2048
+      assign table_cos = cosine_2048(table_index_r);
+      assign table_sin = sine_2048(table_index_r);
+    end
+  endcase
+
+  // Rebuild cosine and sine of the full angle
+  assign base_cos = TWIDDLE_W'(diagonal_r ? TWIDDLE_DIAGONAL : table_cos);
+  assign base_sin = TWIDDLE_W'(diagonal_r ? TWIDDLE_DIAGONAL : table_sin);
 
   always_comb begin
     case (octant_r)
@@ -232,7 +281,8 @@ module mrl_fft_twiddle_mult
 `ifndef SYNTHESIS
   // The group fits the transform and the table
   initial begin
-    assert (LOG2_GROUP >= 3 && LOG2_GROUP <= LOG2_POINTS && LOG2_POINTS <= TWIDDLE_LOG2_POINTS)
+    assert (LOG2_GROUP >= TWIDDLE_LOG2_GROUP_MIN && LOG2_GROUP <= LOG2_POINTS &&
+            LOG2_POINTS <= TWIDDLE_LOG2_POINTS)
     else $fatal(1, "mrl_fft_twiddle_mult: group 2^%0d does not fit", LOG2_GROUP);
   end
 
