@@ -93,10 +93,11 @@ There are ⌊(L − 1)/2⌋ twiddle steps, 5 for L = 11. The twiddle values come
 
   c(e) = ⌊2^15·cos(2πe/2048) + 1/2⌋, s(e) = ⌊2^15·sin(2πe/2048) + 1/2⌋, e = 0 to 2,047.
 
-The table is held as its first octant, e = 0 to 256, and the rest follows by symmetry with the same
-values as the formula. For example, c(0) = 32,768 and s(0) = 0, c(1) = 32,768 and s(1) = 101,
-c(256) = s(256) = 23,170, and c(512) = 0 and s(512) = 32,768. With s' = s(e) for a forward and
-s' = −s(e) for an inverse transform, a point (a, b) becomes
+A twiddle step of group G holds only the first octant of its own angles (e = 0 to 256 in steps of
+2,048/G), and the rest follows by symmetry with the same values as the formula. For example,
+c(0) = 32,768 and s(0) = 0, c(1) = 32,768 and s(1) = 101, c(256) = s(256) = 23,170, and c(512) = 0
+and s(512) = 32,768. With s' = s(e) for a forward and s' = −s(e) for an inverse transform, a point
+(a, b) becomes
 
 * re = ⌊(a·c(e) + b·s' + 2^14)/2^15⌋,
 * im = ⌊(b·c(e) − a·s' + 2^14)/2^15⌋,

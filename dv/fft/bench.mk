@@ -39,3 +39,18 @@ test-fft-macros:
 	@$(FFT_BUILD)/macro/obj/Vtb_fft +out=$(FFT_BUILD)/macro/out +verilator+rand+reset+2 +verilator+seed+11; sim=$$?; \
 	  python3 dv/fft/fft_check.py $(FFT_BUILD)/macro/out; check=$$?; \
 	  [ $$sim -eq 0 ] && [ $$check -eq 0 ]
+
+# FFT alone through the synthesis step of the OpenROAD flow, outside the regular run
+FFT_SYNTH := $(abspath $(BUILD)/synth-fft)
+
+.PHONY: synth-fft
+
+synth-fft:
+	@mkdir -p $(FFT_SYNTH)/flow
+	@echo "fft: yosys through the OpenROAD flow, top mrl_fft (log $(FFT_SYNTH)/flow.log)"
+	@export TMPDIR=/tmp PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2; \
+	  make -C $(FFT_SYNTH)/flow -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/dv/fft/synth.mk \
+	  WORK_HOME=$(FFT_SYNTH)/flow synth > $(FFT_SYNTH)/flow.log 2>&1 \
+	  || { echo "fft: synthesis FAILED, see $(FFT_SYNTH)/flow.log"; \
+	       grep -E 'ERROR|Error' $(FFT_SYNTH)/flow.log | head -20; exit 1; }
+	@python3 dv/fft/synth_cells.py $(FFT_SYNTH)/flow/reports/ihp-sg13g2/mrl_fft/base/synth_stat.txt

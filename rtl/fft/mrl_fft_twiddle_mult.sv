@@ -28,13 +28,14 @@ module mrl_fft_twiddle_mult
   localparam int OFFSET_W = LOG2_GROUP - 2;
   localparam int TABLE_INDEX_W = LOG2_GROUP > 3 ? LOG2_GROUP - 3 : 1;
   localparam int TWIDDLE_W = TWIDDLE_MAG_W + 1;
-  localparam int LOW_W = 8;
-  localparam int HIGH_W = TWIDDLE_W - LOW_W;
-  localparam int PARTIAL_W = DATA_W + HIGH_W + 1;
   localparam int PRODUCT_W = DATA_W + TWIDDLE_W + 2;
+  localparam int DIGITS = (TWIDDLE_W + 1) / 2;
+  localparam int SELECT_W = DATA_W + 1;
+  localparam int ROWS = 2 * (DIGITS + 1) + 1;
   localparam int ROUNDED_W = PRODUCT_W - TWIDDLE_FRAC;
   localparam logic signed [ROUNDED_W-1:0] DATA_MIN = -(ROUNDED_W'(1) <<< (DATA_W - 1));
   localparam logic signed [ROUNDED_W-1:0] DATA_MAX = (ROUNDED_W'(1) <<< (DATA_W - 1)) - 1;
+  localparam logic [PRODUCT_W-1:0] ROW_BIAS = row_bias();
 
   logic        [   LOG2_POINTS-1:0] position_r;
   logic        [   LOG2_POINTS-1:0] position;
@@ -66,20 +67,89 @@ module mrl_fft_twiddle_mult
   logic signed [        DATA_W-1:0] b_r;
   logic signed [     TWIDDLE_W-1:0] cos_r;
   logic signed [     TWIDDLE_W-1:0] sin_r;
-  logic signed [     PARTIAL_W-1:0] a_cos_high_r;
-  logic signed [     PARTIAL_W-1:0] a_cos_low_r;
-  logic signed [     PARTIAL_W-1:0] a_sin_high_r;
-  logic signed [     PARTIAL_W-1:0] a_sin_low_r;
-  logic signed [     PARTIAL_W-1:0] b_cos_high_r;
-  logic signed [     PARTIAL_W-1:0] b_cos_low_r;
-  logic signed [     PARTIAL_W-1:0] b_sin_high_r;
-  logic signed [     PARTIAL_W-1:0] b_sin_low_r;
+  logic        [     PRODUCT_W-1:0] re_sum_r;
+  logic        [     PRODUCT_W-1:0] re_carry_r;
+  logic        [     PRODUCT_W-1:0] im_sum_r;
+  logic        [     PRODUCT_W-1:0] im_carry_r;
   logic signed [     PRODUCT_W-1:0] product_re;
   logic signed [     PRODUCT_W-1:0] product_im;
   logic signed [     ROUNDED_W-1:0] rounded_re;
   logic signed [     ROUNDED_W-1:0] rounded_im;
   logic                             saturate_re;
   logic                             saturate_im;
+
+  // Radix-4 Booth rows of x times t, negated on request, and a last row of the negation ones
+  function automatic logic [DIGITS:0][PRODUCT_W-1:0] booth_rows(
+      logic signed [DATA_W-1:0] x, logic signed [TWIDDLE_W-1:0] t, logic negate);
+    logic [DIGITS:0][PRODUCT_W-1:0] rows;
+    logic [2*DIGITS:0] recoded;
+    logic [2:0] digit;
+    logic [SELECT_W-1:0] select;
+    logic negative;
+    recoded = {(2 * DIGITS)'(t), 1'b0};
+    rows[DIGITS] = '0;
+    for (int k = 0; k < DIGITS; k++) begin
+      digit = recoded[2*k+:3];
+      case (digit)
+        3'b001, 3'b010, 3'b101, 3'b110: select = SELECT_W'(x);
+        3'b011, 3'b100: select = {x, 1'b0};
+        default: select = '0;
+      endcase
+      negative = (digit[2] ^ negate) && digit != 3'b000 && digit != 3'b111;
+      if (negative) begin
+        select = ~select;
+      end
+
+      // Flip the sign bit instead of extending it, and let ROW_BIAS take back the offset
+      rows[k] = PRODUCT_W'({~select[SELECT_W-1], select[SELECT_W-2:0]}) << (2 * k);
+      rows[DIGITS][2*k] = negative;
+    end
+    return rows;
+  endfunction
+
+  // Rounding half up, less the offset of every flipped sign bit
+  function automatic logic [PRODUCT_W-1:0] row_bias();
+    logic [PRODUCT_W-1:0] bias;
+    bias = PRODUCT_W'(1) << (TWIDDLE_FRAC - 1);
+    for (int k = 0; k < DIGITS; k++) begin
+      bias = bias - (PRODUCT_W'(2) << (DATA_W + 2 * k));
+    end
+    return bias;
+  endfunction
+
+  // Reduce the rows to a sum word and a carry word with full adders
+  function automatic logic [1:0][PRODUCT_W-1:0] compress(logic [ROWS-1:0][PRODUCT_W-1:0] rows);
+    logic [ROWS-1:0][PRODUCT_W-1:0] work;
+    logic [ROWS-1:0][PRODUCT_W-1:0] next;
+    int count;
+    int used;
+    work  = rows;
+    count = ROWS;
+    for (int level = 0; level < ROWS; level++) begin
+      if (count > 2) begin
+        next = '0;
+        used = 0;
+        for (int k = 0; k < ROWS; k += 3) begin
+          if (k + 2 < count) begin
+            next[used] = work[k] ^ work[k+1] ^ work[k+2];
+            next[used+1] = ((work[k] & work[k+1]) | (work[k] & work[k+2]) |
+                            (work[k+1] & work[k+2])) << 1;
+            used += 2;
+          end else if (k < count) begin
+            next[used] = work[k];
+            used += 1;
+            if (k + 1 < count) begin
+              next[used] = work[k+1];
+              used += 1;
+            end
+          end
+        end
+        work  = next;
+        count = used;
+      end
+    end
+    return work[1:0];
+  endfunction
 
   // Track the input position
   assign position = i_first ? '0 : position_r;
@@ -211,29 +281,23 @@ module mrl_fft_twiddle_mult
     end
   end
 
-  // Form the partial products on the upper and lower twiddle bits
+  // Compress both products of each part into carry-save form, the first half of the multiply
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      a_cos_high_r <= a_r * $signed(cos_r[TWIDDLE_W-1:LOW_W]);
-      a_cos_low_r  <= a_r * $signed({1'b0, cos_r[LOW_W-1:0]});
-      a_sin_high_r <= a_r * $signed(sin_r[TWIDDLE_W-1:LOW_W]);
-      a_sin_low_r  <= a_r * $signed({1'b0, sin_r[LOW_W-1:0]});
-      b_cos_high_r <= b_r * $signed(cos_r[TWIDDLE_W-1:LOW_W]);
-      b_cos_low_r  <= b_r * $signed({1'b0, cos_r[LOW_W-1:0]});
-      b_sin_high_r <= b_r * $signed(sin_r[TWIDDLE_W-1:LOW_W]);
-      b_sin_low_r  <= b_r * $signed({1'b0, sin_r[LOW_W-1:0]});
+      {re_carry_r, re_sum_r} <= compress(
+          {ROW_BIAS, booth_rows(a_r, cos_r, 1'b0), booth_rows(b_r, sin_r, 1'b0)}
+      );
+      {im_carry_r, im_sum_r} <= compress(
+          {ROW_BIAS, booth_rows(b_r, cos_r, 1'b0), booth_rows(a_r, sin_r, 1'b1)}
+      );
     end
   end
 
-  // Sum (a + jb)(cos - j sin), round half up and limit
-  assign product_re = (PRODUCT_W'(a_cos_high_r) <<< LOW_W) + PRODUCT_W'(a_cos_low_r) +
-      (PRODUCT_W'(b_sin_high_r) <<< LOW_W) + PRODUCT_W'(b_sin_low_r);
-  assign product_im = (PRODUCT_W'(b_cos_high_r) <<< LOW_W) + PRODUCT_W'(b_cos_low_r) -
-      (PRODUCT_W'(a_sin_high_r) <<< LOW_W) - PRODUCT_W'(a_sin_low_r);
-  assign rounded_re = ROUNDED_W'((product_re + (PRODUCT_W'(1) <<< (TWIDDLE_FRAC - 1))) >>>
-                                 TWIDDLE_FRAC);
-  assign rounded_im = ROUNDED_W'((product_im + (PRODUCT_W'(1) <<< (TWIDDLE_FRAC - 1))) >>>
-                                 TWIDDLE_FRAC);
+  // Add the two words of (a + jb)(cos - j sin), then round and limit
+  assign product_re  = re_sum_r + re_carry_r;
+  assign product_im  = im_sum_r + im_carry_r;
+  assign rounded_re  = ROUNDED_W'(product_re >>> TWIDDLE_FRAC);
+  assign rounded_im  = ROUNDED_W'(product_im >>> TWIDDLE_FRAC);
   assign saturate_re = rounded_re > DATA_MAX || rounded_re < DATA_MIN;
   assign saturate_im = rounded_im > DATA_MAX || rounded_im < DATA_MIN;
 
