@@ -32,6 +32,8 @@ module mrl_fft_twiddle_mult
   localparam int DIGITS = (TWIDDLE_W + 1) / 2;
   localparam int SELECT_W = DATA_W + 1;
   localparam int ROWS = 2 * (DIGITS + 1) + 1;
+  localparam int SUM_W = DATA_W + 2;
+  localparam bit EIGHTH = LOG2_GROUP == TWIDDLE_LOG2_GROUP_MIN;
   localparam int ROUNDED_W = PRODUCT_W - TWIDDLE_FRAC;
   localparam logic signed [ROUNDED_W-1:0] DATA_MIN = -(ROUNDED_W'(1) <<< (DATA_W - 1));
   localparam logic signed [ROUNDED_W-1:0] DATA_MAX = (ROUNDED_W'(1) <<< (DATA_W - 1)) - 1;
@@ -53,6 +55,7 @@ module mrl_fft_twiddle_mult
   logic signed [     TWIDDLE_W-1:0] base_sin;
   logic signed [     TWIDDLE_W-1:0] twiddle_cos;
   logic signed [     TWIDDLE_W-1:0] twiddle_sin;
+  logic signed [     TWIDDLE_W-1:0] conjugate_sin;
 
   // Pipeline registers
   logic                             valid_r        [4];
@@ -63,10 +66,6 @@ module mrl_fft_twiddle_mult
   logic        [               2:0] octant_r;
   logic                             diagonal_r;
   logic        [ TABLE_INDEX_W-1:0] table_index_r;
-  logic signed [        DATA_W-1:0] a_r;
-  logic signed [        DATA_W-1:0] b_r;
-  logic signed [     TWIDDLE_W-1:0] cos_r;
-  logic signed [     TWIDDLE_W-1:0] sin_r;
   logic        [     PRODUCT_W-1:0] re_sum_r;
   logic        [     PRODUCT_W-1:0] re_carry_r;
   logic        [     PRODUCT_W-1:0] im_sum_r;
@@ -115,6 +114,38 @@ module mrl_fft_twiddle_mult
       bias = bias - (PRODUCT_W'(2) << (DATA_W + 2 * k));
     end
     return bias;
+  endfunction
+
+  // Rows of value times the 45 degree twiddle, or times 2^15 off the diagonal. A row that is off
+  // keeps its inverted sign bit, so the offset in SCALE_BIAS holds either way.
+  function automatic logic [ROWS-1:0][PRODUCT_W-1:0] scale_rows(logic signed [SUM_W-1:0] value,
+                                                                logic on_diagonal);
+    logic [ROWS-1:0][PRODUCT_W-1:0] rows;
+    logic enable;
+    rows = '0;
+    for (int k = 0; k < TWIDDLE_MAG_W; k++) begin
+      enable  = on_diagonal ? TWIDDLE_DIAGONAL[k] : k == TWIDDLE_FRAC;
+      rows[k] = PRODUCT_W'({~(enable && value[SUM_W-1]), enable ? value[SUM_W-2:0] : '0}) << k;
+    end
+    return rows;
+  endfunction
+
+  function automatic logic [PRODUCT_W-1:0] scale_bias();
+    logic [PRODUCT_W-1:0] bias;
+    bias = PRODUCT_W'(1) << (TWIDDLE_FRAC - 1);
+    for (int k = 0; k < TWIDDLE_MAG_W; k++) begin
+      bias = bias - (PRODUCT_W'(1) << (SUM_W - 1 + k));
+    end
+    return bias;
+  endfunction
+
+  // Take an operand with the sign of a twiddle part, or zero
+  function automatic logic signed [SUM_W-1:0] signed_operand(logic signed [DATA_W-1:0] value,
+                                                             logic signed [TWIDDLE_W-1:0] part);
+    if (part == '0) begin
+      return '0;
+    end
+    return part < 0 ? -SUM_W'(value) : SUM_W'(value);
   endfunction
 
   // Reduce the rows to a sum word and a carry word with full adders
@@ -271,25 +302,72 @@ module mrl_fft_twiddle_mult
     endcase
   end
 
-  // Register the operands and the twiddle, conjugated for an inverse
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      a_r   <= index_re_r;
-      b_r   <= index_im_r;
-      cos_r <= twiddle_cos;
-      sin_r <= inverse_r[0] ? -twiddle_sin : twiddle_sin;
-    end
-  end
+  assign conjugate_sin = inverse_r[0] ? -twiddle_sin : twiddle_sin;
 
-  // Compress both products of each part into carry-save form, the first half of the multiply
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      {re_carry_r, re_sum_r} <= compress(
-          {ROW_BIAS, booth_rows(a_r, cos_r, 1'b0), booth_rows(b_r, sin_r, 1'b0)}
-      );
-      {im_carry_r, im_sum_r} <= compress(
-          {ROW_BIAS, booth_rows(b_r, cos_r, 1'b0), booth_rows(a_r, sin_r, 1'b1)}
-      );
+  if (EIGHTH) begin : g_eighth
+    localparam logic [PRODUCT_W-1:0] SCALE_BIAS = scale_bias();
+
+    logic signed [SUM_W-1:0] cos_a;
+    logic signed [SUM_W-1:0] cos_b;
+    logic signed [SUM_W-1:0] sin_a;
+    logic signed [SUM_W-1:0] sin_b;
+    logic signed [SUM_W-1:0] sum_re_r;
+    logic signed [SUM_W-1:0] sum_im_r;
+    logic                    scale_diagonal_r;
+
+    // Every twiddle of an 8-point group is a multiple of 45 degrees, so each part is 0, ±2^15 or
+    // ±TWIDDLE_DIAGONAL, and both parts have the same size. The operands are summed by sign first,
+    // which leaves one multiply by a constant for each output part.
+    assign cos_a = signed_operand(index_re_r, twiddle_cos);
+    assign cos_b = signed_operand(index_im_r, twiddle_cos);
+    assign sin_a = signed_operand(index_re_r, conjugate_sin);
+    assign sin_b = signed_operand(index_im_r, conjugate_sin);
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        sum_re_r         <= cos_a + sin_b;
+        sum_im_r         <= cos_b - sin_a;
+        scale_diagonal_r <= diagonal_r;
+      end
+    end
+
+    // Compress each scaled sum into carry-save form, the first half of the multiply
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        {re_carry_r, re_sum_r} <= compress(
+            scale_rows(sum_re_r, scale_diagonal_r) | {SCALE_BIAS, {(ROWS - 1) * PRODUCT_W{1'b0}}}
+        );
+        {im_carry_r, im_sum_r} <= compress(
+            scale_rows(sum_im_r, scale_diagonal_r) | {SCALE_BIAS, {(ROWS - 1) * PRODUCT_W{1'b0}}}
+        );
+      end
+    end
+  end else begin : g_general
+    logic signed [   DATA_W-1:0] a_r;
+    logic signed [   DATA_W-1:0] b_r;
+    logic signed [TWIDDLE_W-1:0] cos_r;
+    logic signed [TWIDDLE_W-1:0] sin_r;
+
+    // Register the operands and the twiddle, conjugated for an inverse
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        a_r   <= index_re_r;
+        b_r   <= index_im_r;
+        cos_r <= twiddle_cos;
+        sin_r <= conjugate_sin;
+      end
+    end
+
+    // Compress both products of each part into carry-save form, the first half of the multiply
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        {re_carry_r, re_sum_r} <= compress(
+            {ROW_BIAS, booth_rows(a_r, cos_r, 1'b0), booth_rows(b_r, sin_r, 1'b0)}
+        );
+        {im_carry_r, im_sum_r} <= compress(
+            {ROW_BIAS, booth_rows(b_r, cos_r, 1'b0), booth_rows(a_r, sin_r, 1'b1)}
+        );
+      end
     end
   end
 
