@@ -26,55 +26,161 @@ module mrl_fft_twiddle_mult
   localparam int EXPONENT_W = TWIDDLE_LOG2_POINTS;
   localparam int EXPONENT_SCALE = TWIDDLE_LOG2_POINTS - LOG2_GROUP;
   localparam int OFFSET_W = LOG2_GROUP - 2;
+  localparam int TABLE_INDEX_W = LOG2_GROUP > 3 ? LOG2_GROUP - 3 : 1;
   localparam int TWIDDLE_W = TWIDDLE_MAG_W + 1;
-  localparam int LOW_W = 8;
-  localparam int HIGH_W = TWIDDLE_W - LOW_W;
-  localparam int PARTIAL_W = DATA_W + HIGH_W + 1;
   localparam int PRODUCT_W = DATA_W + TWIDDLE_W + 2;
+  localparam int DIGITS = (TWIDDLE_W + 1) / 2;
+  localparam int SELECT_W = DATA_W + 1;
+  localparam int ROWS = 2 * (DIGITS + 1) + 1;
+  localparam int SUM_W = DATA_W + 2;
+  localparam bit EIGHTH = LOG2_GROUP == TWIDDLE_LOG2_GROUP_MIN;
   localparam int ROUNDED_W = PRODUCT_W - TWIDDLE_FRAC;
   localparam logic signed [ROUNDED_W-1:0] DATA_MIN = -(ROUNDED_W'(1) <<< (DATA_W - 1));
   localparam logic signed [ROUNDED_W-1:0] DATA_MAX = (ROUNDED_W'(1) <<< (DATA_W - 1)) - 1;
+  localparam logic [PRODUCT_W-1:0] ROW_BIAS = row_bias();
 
-  logic        [    LOG2_POINTS-1:0] position_r;
-  logic        [    LOG2_POINTS-1:0] position;
-  logic        [                1:0] quarter;
-  logic        [       OFFSET_W-1:0] offset;
-  logic        [       OFFSET_W+1:0] group_exponent;
-  logic        [     EXPONENT_W-1:0] exponent;
-  logic        [                2:0] octant;
-  logic        [ OCTANT_INDEX_W-1:0] octant_index;
-  logic        [2*TWIDDLE_MAG_W-1:0] octant_value;
-  logic signed [      TWIDDLE_W-1:0] base_cos;
-  logic signed [      TWIDDLE_W-1:0] base_sin;
-  logic signed [      TWIDDLE_W-1:0] twiddle_cos;
-  logic signed [      TWIDDLE_W-1:0] twiddle_sin;
+  logic        [   LOG2_POINTS-1:0] position_r;
+  logic        [   LOG2_POINTS-1:0] position;
+  logic        [               1:0] quarter;
+  logic        [      OFFSET_W-1:0] offset;
+  logic        [      OFFSET_W+1:0] group_exponent;
+  logic        [    EXPONENT_W-1:0] exponent;
+  logic        [               2:0] octant;
+  logic        [OCTANT_INDEX_W-1:0] octant_index;
+  logic                             diagonal;
+  logic        [ TABLE_INDEX_W-1:0] table_index;
+  logic        [ TWIDDLE_MAG_W-1:0] table_cos;
+  logic        [ TWIDDLE_MAG_W-1:0] table_sin;
+  logic signed [     TWIDDLE_W-1:0] base_cos;
+  logic signed [     TWIDDLE_W-1:0] base_sin;
+  logic signed [     TWIDDLE_W-1:0] twiddle_cos;
+  logic signed [     TWIDDLE_W-1:0] twiddle_sin;
+  logic signed [     TWIDDLE_W-1:0] conjugate_sin;
 
   // Pipeline registers
-  logic                              valid_r        [4];
-  logic                              first_r        [4];
-  logic                              inverse_r      [4];
-  logic signed [         DATA_W-1:0] index_re_r;
-  logic signed [         DATA_W-1:0] index_im_r;
-  logic        [                2:0] octant_r;
-  logic        [ OCTANT_INDEX_W-1:0] octant_index_r;
-  logic signed [         DATA_W-1:0] a_r;
-  logic signed [         DATA_W-1:0] b_r;
-  logic signed [      TWIDDLE_W-1:0] cos_r;
-  logic signed [      TWIDDLE_W-1:0] sin_r;
-  logic signed [      PARTIAL_W-1:0] a_cos_high_r;
-  logic signed [      PARTIAL_W-1:0] a_cos_low_r;
-  logic signed [      PARTIAL_W-1:0] a_sin_high_r;
-  logic signed [      PARTIAL_W-1:0] a_sin_low_r;
-  logic signed [      PARTIAL_W-1:0] b_cos_high_r;
-  logic signed [      PARTIAL_W-1:0] b_cos_low_r;
-  logic signed [      PARTIAL_W-1:0] b_sin_high_r;
-  logic signed [      PARTIAL_W-1:0] b_sin_low_r;
-  logic signed [      PRODUCT_W-1:0] product_re;
-  logic signed [      PRODUCT_W-1:0] product_im;
-  logic signed [      ROUNDED_W-1:0] rounded_re;
-  logic signed [      ROUNDED_W-1:0] rounded_im;
-  logic                              saturate_re;
-  logic                              saturate_im;
+  logic                             valid_r        [4];
+  logic                             first_r        [4];
+  logic                             inverse_r      [4];
+  logic signed [        DATA_W-1:0] index_re_r;
+  logic signed [        DATA_W-1:0] index_im_r;
+  logic        [               2:0] octant_r;
+  logic                             diagonal_r;
+  logic        [ TABLE_INDEX_W-1:0] table_index_r;
+  logic        [     PRODUCT_W-1:0] re_sum_r;
+  logic        [     PRODUCT_W-1:0] re_carry_r;
+  logic        [     PRODUCT_W-1:0] im_sum_r;
+  logic        [     PRODUCT_W-1:0] im_carry_r;
+  logic signed [     PRODUCT_W-1:0] product_re;
+  logic signed [     PRODUCT_W-1:0] product_im;
+  logic signed [     ROUNDED_W-1:0] rounded_re;
+  logic signed [     ROUNDED_W-1:0] rounded_im;
+  logic                             saturate_re;
+  logic                             saturate_im;
+
+  // Radix-4 Booth rows of x times t, negated on request, and a last row of the negation ones
+  function automatic logic [DIGITS:0][PRODUCT_W-1:0] booth_rows(
+      logic signed [DATA_W-1:0] x, logic signed [TWIDDLE_W-1:0] t, logic negate);
+    logic [DIGITS:0][PRODUCT_W-1:0] rows;
+    logic [2*DIGITS:0] recoded;
+    logic [2:0] digit;
+    logic [SELECT_W-1:0] select;
+    logic negative;
+    recoded = {(2 * DIGITS)'(t), 1'b0};
+    rows[DIGITS] = '0;
+    for (int k = 0; k < DIGITS; k++) begin
+      digit = recoded[2*k+:3];
+      case (digit)
+        3'b001, 3'b010, 3'b101, 3'b110: select = SELECT_W'(x);
+        3'b011, 3'b100: select = {x, 1'b0};
+        default: select = '0;
+      endcase
+      negative = (digit[2] ^ negate) && digit != 3'b000 && digit != 3'b111;
+      if (negative) begin
+        select = ~select;
+      end
+
+      // Flip the sign bit instead of extending it, and let ROW_BIAS take back the offset
+      rows[k] = PRODUCT_W'({~select[SELECT_W-1], select[SELECT_W-2:0]}) << (2 * k);
+      rows[DIGITS][2*k] = negative;
+    end
+    return rows;
+  endfunction
+
+  // Rounding half up, less the offset of every flipped sign bit
+  function automatic logic [PRODUCT_W-1:0] row_bias();
+    logic [PRODUCT_W-1:0] bias;
+    bias = PRODUCT_W'(1) << (TWIDDLE_FRAC - 1);
+    for (int k = 0; k < DIGITS; k++) begin
+      bias = bias - (PRODUCT_W'(2) << (DATA_W + 2 * k));
+    end
+    return bias;
+  endfunction
+
+  // Rows of value times the 45 degree twiddle, or times 2^15 off the diagonal. A row that is off
+  // keeps its inverted sign bit, so the offset in SCALE_BIAS holds either way.
+  function automatic logic [ROWS-1:0][PRODUCT_W-1:0] scale_rows(logic signed [SUM_W-1:0] value,
+                                                                logic on_diagonal);
+    logic [ROWS-1:0][PRODUCT_W-1:0] rows;
+    logic enable;
+    rows = '0;
+    for (int k = 0; k < TWIDDLE_MAG_W; k++) begin
+      enable  = on_diagonal ? TWIDDLE_DIAGONAL[k] : k == TWIDDLE_FRAC;
+      rows[k] = PRODUCT_W'({~(enable && value[SUM_W-1]), enable ? value[SUM_W-2:0] : '0}) << k;
+    end
+    return rows;
+  endfunction
+
+  function automatic logic [PRODUCT_W-1:0] scale_bias();
+    logic [PRODUCT_W-1:0] bias;
+    bias = PRODUCT_W'(1) << (TWIDDLE_FRAC - 1);
+    for (int k = 0; k < TWIDDLE_MAG_W; k++) begin
+      bias = bias - (PRODUCT_W'(1) << (SUM_W - 1 + k));
+    end
+    return bias;
+  endfunction
+
+  // Take an operand with the sign of a twiddle part, or zero
+  function automatic logic signed [SUM_W-1:0] signed_operand(logic signed [DATA_W-1:0] value,
+                                                             logic signed [TWIDDLE_W-1:0] part);
+    if (part == '0) begin
+      return '0;
+    end
+    return part < 0 ? -SUM_W'(value) : SUM_W'(value);
+  endfunction
+
+  // Reduce the rows to a sum word and a carry word with full adders
+  function automatic logic [1:0][PRODUCT_W-1:0] compress(logic [ROWS-1:0][PRODUCT_W-1:0] rows);
+    logic [ROWS-1:0][PRODUCT_W-1:0] work;
+    logic [ROWS-1:0][PRODUCT_W-1:0] next;
+    int count;
+    int used;
+    work  = rows;
+    count = ROWS;
+    for (int level = 0; level < ROWS; level++) begin
+      if (count > 2) begin
+        next = '0;
+        used = 0;
+        for (int k = 0; k < ROWS; k += 3) begin
+          if (k + 2 < count) begin
+            next[used] = work[k] ^ work[k+1] ^ work[k+2];
+            next[used+1] = ((work[k] & work[k+1]) | (work[k] & work[k+2]) |
+                            (work[k+1] & work[k+2])) << 1;
+            used += 2;
+          end else if (k < count) begin
+            next[used] = work[k];
+            used += 1;
+            if (k + 1 < count) begin
+              next[used] = work[k+1];
+              used += 1;
+            end
+          end
+        end
+        work  = next;
+        count = used;
+      end
+    end
+    return work[1:0];
+  endfunction
 
   // Track the input position
   assign position = i_first ? '0 : position_r;
@@ -100,20 +206,64 @@ module mrl_fft_twiddle_mult
       OCTANT_INDEX_W'((1 << (EXPONENT_W - 3)) - exponent[EXPONENT_W-4:0]) :
       OCTANT_INDEX_W'(exponent[EXPONENT_W-4:0]);
 
-  // Register the folded index with the operands, to keep the table lookup in a cycle of its own
+  // Split off the 45 degree point and scale the index to the table of the group
+  assign diagonal = octant_index[OCTANT_INDEX_W-1];
+  assign table_index = TABLE_INDEX_W'({1'b0, octant_index[OCTANT_INDEX_W-2:0]} >> EXPONENT_SCALE);
+
+  // Register the table index with the operands, to keep the table lookup in a cycle of its own
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      index_re_r     <= i_re;
-      index_im_r     <= i_im;
-      octant_r       <= octant;
-      octant_index_r <= octant_index;
+      index_re_r    <= i_re;
+      index_im_r    <= i_im;
+      octant_r      <= octant;
+      diagonal_r    <= diagonal;
+      table_index_r <= table_index;
     end
   end
 
-  // Look up the table and rebuild cosine and sine of the full angle
-  assign octant_value = twiddle_octant(octant_index_r);
-  assign base_cos = TWIDDLE_W'(octant_value[2*TWIDDLE_MAG_W-1:TWIDDLE_MAG_W]);
-  assign base_sin = TWIDDLE_W'(octant_value[TWIDDLE_MAG_W-1:0]);
+  // Look up the table of the group
+  case (LOG2_GROUP)
+    3: begin : g_table_8
+      assign table_cos = cosine_8(table_index_r);
+      assign table_sin = sine_8(table_index_r);
+    end
+    4: begin : g_table_16
+      assign table_cos = cosine_16(table_index_r);
+      assign table_sin = sine_16(table_index_r);
+    end
+    5: begin : g_table_32
+      assign table_cos = cosine_32(table_index_r);
+      assign table_sin = sine_32(table_index_r);
+    end
+    6: begin : g_table_64
+      assign table_cos = cosine_64(table_index_r);
+      assign table_sin = sine_64(table_index_r);
+    end
+    7: begin : g_table_128
+      assign table_cos = cosine_128(table_index_r);
+      assign table_sin = sine_128(table_index_r);
+    end
+    8: begin : g_table_256
+      assign table_cos = cosine_256(table_index_r);
+      assign table_sin = sine_256(table_index_r);
+    end
+    9: begin : g_table_512
+      assign table_cos = cosine_512(table_index_r);
+      assign table_sin = sine_512(table_index_r);
+    end
+    10: begin : g_table_1024
+      assign table_cos = cosine_1024(table_index_r);
+      assign table_sin = sine_1024(table_index_r);
+    end
+    11: begin : g_table_2048
+      assign table_cos = cosine_2048(table_index_r);
+      assign table_sin = sine_2048(table_index_r);
+    end
+  endcase
+
+  // Rebuild cosine and sine of the full angle
+  assign base_cos = TWIDDLE_W'(diagonal_r ? TWIDDLE_DIAGONAL : table_cos);
+  assign base_sin = TWIDDLE_W'(diagonal_r ? TWIDDLE_DIAGONAL : table_sin);
 
   always_comb begin
     case (octant_r)
@@ -152,39 +302,80 @@ module mrl_fft_twiddle_mult
     endcase
   end
 
-  // Register the operands and the twiddle, conjugated for an inverse
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      a_r   <= index_re_r;
-      b_r   <= index_im_r;
-      cos_r <= twiddle_cos;
-      sin_r <= inverse_r[0] ? -twiddle_sin : twiddle_sin;
+  assign conjugate_sin = inverse_r[0] ? -twiddle_sin : twiddle_sin;
+
+  if (EIGHTH) begin : g_eighth
+    localparam logic [PRODUCT_W-1:0] SCALE_BIAS = scale_bias();
+
+    logic signed [SUM_W-1:0] cos_a;
+    logic signed [SUM_W-1:0] cos_b;
+    logic signed [SUM_W-1:0] sin_a;
+    logic signed [SUM_W-1:0] sin_b;
+    logic signed [SUM_W-1:0] sum_re_r;
+    logic signed [SUM_W-1:0] sum_im_r;
+    logic                    scale_diagonal_r;
+
+    // Every twiddle of an 8-point group is a multiple of 45 degrees, so each part is 0, ±2^15 or
+    // ±TWIDDLE_DIAGONAL, and both parts have the same size. The operands are summed by sign first,
+    // which leaves one multiply by a constant for each output part.
+    assign cos_a = signed_operand(index_re_r, twiddle_cos);
+    assign cos_b = signed_operand(index_im_r, twiddle_cos);
+    assign sin_a = signed_operand(index_re_r, conjugate_sin);
+    assign sin_b = signed_operand(index_im_r, conjugate_sin);
+
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        sum_re_r         <= cos_a + sin_b;
+        sum_im_r         <= cos_b - sin_a;
+        scale_diagonal_r <= diagonal_r;
+      end
+    end
+
+    // Compress each scaled sum into carry-save form, the first half of the multiply
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        {re_carry_r, re_sum_r} <= compress(
+            scale_rows(sum_re_r, scale_diagonal_r) | {SCALE_BIAS, {(ROWS - 1) * PRODUCT_W{1'b0}}}
+        );
+        {im_carry_r, im_sum_r} <= compress(
+            scale_rows(sum_im_r, scale_diagonal_r) | {SCALE_BIAS, {(ROWS - 1) * PRODUCT_W{1'b0}}}
+        );
+      end
+    end
+  end else begin : g_general
+    logic signed [   DATA_W-1:0] a_r;
+    logic signed [   DATA_W-1:0] b_r;
+    logic signed [TWIDDLE_W-1:0] cos_r;
+    logic signed [TWIDDLE_W-1:0] sin_r;
+
+    // Register the operands and the twiddle, conjugated for an inverse
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        a_r   <= index_re_r;
+        b_r   <= index_im_r;
+        cos_r <= twiddle_cos;
+        sin_r <= conjugate_sin;
+      end
+    end
+
+    // Compress both products of each part into carry-save form, the first half of the multiply
+    always_ff @(posedge i_clk) begin
+      if (i_advance) begin
+        {re_carry_r, re_sum_r} <= compress(
+            {ROW_BIAS, booth_rows(a_r, cos_r, 1'b0), booth_rows(b_r, sin_r, 1'b0)}
+        );
+        {im_carry_r, im_sum_r} <= compress(
+            {ROW_BIAS, booth_rows(b_r, cos_r, 1'b0), booth_rows(a_r, sin_r, 1'b1)}
+        );
+      end
     end
   end
 
-  // Form the partial products on the upper and lower twiddle bits
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      a_cos_high_r <= a_r * $signed(cos_r[TWIDDLE_W-1:LOW_W]);
-      a_cos_low_r  <= a_r * $signed({1'b0, cos_r[LOW_W-1:0]});
-      a_sin_high_r <= a_r * $signed(sin_r[TWIDDLE_W-1:LOW_W]);
-      a_sin_low_r  <= a_r * $signed({1'b0, sin_r[LOW_W-1:0]});
-      b_cos_high_r <= b_r * $signed(cos_r[TWIDDLE_W-1:LOW_W]);
-      b_cos_low_r  <= b_r * $signed({1'b0, cos_r[LOW_W-1:0]});
-      b_sin_high_r <= b_r * $signed(sin_r[TWIDDLE_W-1:LOW_W]);
-      b_sin_low_r  <= b_r * $signed({1'b0, sin_r[LOW_W-1:0]});
-    end
-  end
-
-  // Sum (a + jb)(cos - j sin), round half up and limit
-  assign product_re = (PRODUCT_W'(a_cos_high_r) <<< LOW_W) + PRODUCT_W'(a_cos_low_r) +
-      (PRODUCT_W'(b_sin_high_r) <<< LOW_W) + PRODUCT_W'(b_sin_low_r);
-  assign product_im = (PRODUCT_W'(b_cos_high_r) <<< LOW_W) + PRODUCT_W'(b_cos_low_r) -
-      (PRODUCT_W'(a_sin_high_r) <<< LOW_W) - PRODUCT_W'(a_sin_low_r);
-  assign rounded_re = ROUNDED_W'((product_re + (PRODUCT_W'(1) <<< (TWIDDLE_FRAC - 1))) >>>
-                                 TWIDDLE_FRAC);
-  assign rounded_im = ROUNDED_W'((product_im + (PRODUCT_W'(1) <<< (TWIDDLE_FRAC - 1))) >>>
-                                 TWIDDLE_FRAC);
+  // Add the two words of (a + jb)(cos - j sin), then round and limit
+  assign product_re  = re_sum_r + re_carry_r;
+  assign product_im  = im_sum_r + im_carry_r;
+  assign rounded_re  = ROUNDED_W'(product_re >>> TWIDDLE_FRAC);
+  assign rounded_im  = ROUNDED_W'(product_im >>> TWIDDLE_FRAC);
   assign saturate_re = rounded_re > DATA_MAX || rounded_re < DATA_MIN;
   assign saturate_im = rounded_im > DATA_MAX || rounded_im < DATA_MIN;
 
@@ -232,7 +423,8 @@ module mrl_fft_twiddle_mult
 `ifndef SYNTHESIS
   // The group fits the transform and the table
   initial begin
-    assert (LOG2_GROUP >= 3 && LOG2_GROUP <= LOG2_POINTS && LOG2_POINTS <= TWIDDLE_LOG2_POINTS)
+    assert (LOG2_GROUP >= TWIDDLE_LOG2_GROUP_MIN && LOG2_GROUP <= LOG2_POINTS &&
+            LOG2_POINTS <= TWIDDLE_LOG2_POINTS)
     else $fatal(1, "mrl_fft_twiddle_mult: group 2^%0d does not fit", LOG2_GROUP);
   end
 
