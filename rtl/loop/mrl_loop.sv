@@ -89,7 +89,7 @@ module mrl_loop
   assign engine_start = arb_r == A_LOAD && i_mbox_track[channel_r];
   assign init_use = init_pending_r[channel_r] && init_tag_r[channel_r] == i_mbox.tag;
 
-  // Only the run and lock flags come from flops, the rest of the state from the RAM
+  // Take the run and lock flags from flops and the rest of the state from the RAM
   always_comb begin
     engine_base = '0;
     engine_base.started = started_r[channel_r];
@@ -193,7 +193,7 @@ module mrl_loop
   assign commit = |commit_channel;
   assign engine_commit = commit;
 
-  // Run and lock flags and starting rates
+  // Keep the run and lock flags and the starting rates
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (!i_rst_n || i_went_idle[c]) begin
@@ -225,7 +225,7 @@ module mrl_loop
     end
   end
 
-  // Update and loss-of-lock pulses
+  // Send updates and loss-of-lock pulses
   // The dump that decides bit sync sends its rate update and then, one cycle later, the alignment.
   logic upd_valid_r;
   logic align_next_r;
@@ -285,7 +285,7 @@ module mrl_loop
       .o_overflow(o_bit_overflow)
   );
 
-  // State RAM, status reads first
+  // Share the state RAM, status reads first
   logic stat_read;
   logic ram_enable;
   logic ram_write;
@@ -310,11 +310,11 @@ module mrl_loop
       .o_rdata(ram_rdata)
   );
 
-  // Lock flags
+  // Drive the lock flags
   assign o_code_lock = code_lock_r;
   assign o_carrier_lock = carrier_lock_r;
 
-  // Status read, answered in the next cycle and held until the next request.
+  // Answer a status read in the next cycle and hold it until the next request.
   // During a write-back the RAM still holds words of the old state, so a read of the channel
   // being written takes its word from the engine instead.
   state_image_t engine_image;

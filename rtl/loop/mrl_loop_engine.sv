@@ -378,7 +378,7 @@ module mrl_loop_engine
     end
   end
 
-  // State RAM words, read at the start of a service and written back after its commit
+  // Read the state words at the start of a service and write them back after its commit
   state_image_t image;
   state_image_t image_loaded;
   state_word_t  read_word;
@@ -439,7 +439,7 @@ module mrl_loop_engine
           end
         end
 
-        // Channel state from the RAM, one word a cycle when granted
+        // Load the channel state, one word in each granted cycle
         S_LOAD: begin
           if (o_ram_req && i_ram_grant) begin
             word_r <= word_r + 1'b1;
