@@ -48,16 +48,17 @@ skipped without a pop. Each dump is finished within 256 cycles of its pop, and a
 checks this bound. No dump overtakes another of the same channel.
 
 Every write that results from a dump is decided in one commit cycle, the last cycle of its
-service. In that cycle the dump's tag is compared with ``i_ch_status[ch].tag``. On a mismatch, or
+arithmetic. In that cycle the dump's tag is compared with ``i_ch_status[ch].tag``. On a mismatch, or
 when ``i_went_idle[ch]`` is high in that cycle, nothing is written or sent, so a dump that was in
 service when its channel went idle cannot leak into the next run. Otherwise the channel's loop
 state, lock flags and status and the data-bit push take effect at the clock edge that ends the
 commit cycle, and ``o_upd_valid``, ``o_upd`` and ``o_lock_lost`` are registered outputs asserted in
-the cycle after it. The engine then spends up to 15 more cycles writing the state back, and it starts
-no other dump until it has finished. The 256-cycle bound covers this write-back. A testbench therefore sees the update together with the new flags, status and
+the cycle after it. A testbench therefore sees the update together with the new flags, status and
 FIFO entry, and an ``i_went_idle`` pulse in that same cycle comes after the commit. The state is
 then cleared by the pulse, and ``mrl_corr`` drops the update by its stale tag. In the rest of this
-section, "the dump" means a dump that passes this check.
+section, "the dump" means a dump that passes this check. After the commit the engine writes the state
+back, one word a cycle for 14 cycles plus one cycle for each status read in between, and starts no
+other dump until it has finished. The 256-cycle bound covers this write-back.
 
 Definitions used below:
 
@@ -333,7 +334,7 @@ Every dump sends an ``UPD_RATES`` update with ``channel`` the dump's channel, ``
 ``apply_index = dump.sample_index + 1024``, ``carrier_step = carrier``, ``code_step = code`` and
 ``ms_offset = 0``. The dump that decides bit sync also sends an ``UPD_ALIGN`` update in the next
 cycle, with the same fields except ``ms_offset = lead_bin``. ``mrl_corr`` keeps rates and alignment
-in separate slots, so both apply at the same sample.
+in separate slots, so the alignment does not replace the rate update.
 
 End of service
 --------------
