@@ -71,6 +71,8 @@ class LoopBench;
   logic [31:0] stat_expected;
   longint stat_reads;
   longint stat_reads_in_service;
+  longint stat_reads_after_update;
+  longint last_update_cycle[NUM_CHANNELS];
 
   // Alignments, each due in the cycle after its rate update
   bit align_due;
@@ -139,6 +141,8 @@ class LoopBench;
     stat_forced = 0;
     stat_reads = 0;
     stat_reads_in_service = 0;
+    stat_reads_after_update = 0;
+    foreach (last_update_cycle[ch]) last_update_cycle[ch] = -1;
     align_due = 0;
     align_rates_checked = 0;
   endfunction
@@ -487,6 +491,7 @@ class LoopBench;
         push = outcome.push;
         pushed = outcome.data;
         channels[ch].take_update(vif.upd, sample);
+        last_update_cycle[ch] = cycle;
         align_due = outcome.align;
         align_expected = outcome.align_update;
       end
@@ -537,6 +542,11 @@ class LoopBench;
       stat_expected = model.status(int'(vif.stat_req.channel), int'(vif.stat_req.item));
       stat_reads++;
       if (inflight[int'(vif.stat_req.channel)].size() > 0) stat_reads_in_service++;
+
+      // Count reads that can meet the write-back, which follows the update by 14 words
+      if (last_update_cycle[int'(vif.stat_req.channel)] >= 0 &&
+          cycle - last_update_cycle[int'(vif.stat_req.channel)] <= 16)
+        stat_reads_after_update++;
     end
     if (vif.bit_valid !== (fifo.size() > 0))
       error($sformatf("bit valid %b with %0d bits in the model", vif.bit_valid, fifo.size()));

@@ -869,6 +869,8 @@ task test_random();
            commits, corner_dumps, aligns, pushes, lock_lost_count, stale_inits, wild_inits);
   $display("  loop.random: model clamps, %0d of 64-bit integrators and %0d of 32-bit rates",
            LoopModel::clamps_64, LoopModel::clamps_32);
+  $display("  loop.random: %0d status reads, %0d during a service and %0d within 16 cycles after an update",
+           stat_reads, stat_reads_in_service, stat_reads_after_update);
   corner_percent = 0;
   finish("random", passed && commits > 1000, "too few dumps served");
 endtask
