@@ -166,8 +166,11 @@ Weaknesses and untested paths
    * - Data-bit FIFO overflow through the registers
      - Not tested at the top level. Sixteen channels push at most 32 bits within 60 ms, so no
        sample-level run reaches the 33rd bit. The loop bench checks the overflow at the ``mrl_loop``
-       ports, but ``LOOP_BIT_FIFO_DROPPED``, the sticky flag and the data-bit interrupt level of
-       ``LOOP_BIT_FIFO_CONFIG`` have no test.
+       ports, but the count in ``LOOP_BIT_FIFO_DROPPED`` and the ``BIT_OVERFLOW`` interrupt bit have
+       no test.
+   * - Loss-of-lock interrupt
+     - ``INT_STATUS.LOCK_LOST`` is never checked by a top-level or end-to-end test, because no test
+       makes a channel lose lock.
    * - Loop status registers
      - ``LOOP_CH_LOCK_SUM``, ``LOOP_CH_CN0_SUM``, ``LOOP_CH_PROMPT_I``, ``LOOP_CH_PROMPT_Q``,
        ``LOOP_CH_CARRIER_STEP`` and ``LOOP_CH_CODE_STEP`` are printed by the end-to-end bench but

@@ -152,8 +152,10 @@ Tests
      - UC4, R6, S2
    * - events
      - Event stamps of isolated events, bursts merged within 64 cycles with their ``MERGED``
-       counts, ``EVENT_MERGED``, overflow of the 8-entry FIFO with ``EVENT_DROPPED``, flush, and
-       pops of the empty FIFO
+       counts, ``EVENT_MERGED``, overflow of the 8-entry FIFO with ``EVENT_DROPPED`` and
+       ``INT_STATUS.EVENT_OVERFLOW``, the ``EVENT_LEVEL`` source at a threshold of 3 (held through a
+       W1C while the FIFO is full, cleared by a W1C after the flush), flush, and pops of the empty
+       FIFO
      - APB, events
    * - interrupts
      - ``SAMPLE_OVERRUN`` set while disabled with ``o_irq`` low, enable, ``INT_PENDING``, W1C,
@@ -168,8 +170,10 @@ Tests
        strobe was sample 0
      - reset
    * - firmware_restart
-     - Channel idle, measurement FIFO flush between records, event and data-bit FIFO flushes, each
-       alone while the others run, with records checked
+     - Channel idle, measurement FIFO flush between records, a flush of an event FIFO that holds one
+       entry (``EVENT_LEVEL`` before and after) and a data-bit FIFO flush, each alone while the others
+       run, with records checked. The data-bit FIFO is empty in this test, and ``e2e.restart`` flushes
+       it with bits waiting
      - reset
    * - reconfigure
      - Rates, profile and spacing commands on channel 5 and PPS offset commits while 16 channels
@@ -224,7 +228,9 @@ Tests
        in 42 ms of signal must match, in sign and end sample, the bit that the specification's
        data-bit rule builds from the channel's dumps, end within one sample of the generator's bit
        edge, and carry the generator's bit through the carrier phase polarity. Every dump length
-       must give at least one whole dump
+       must give at least one whole dump. The bits are popped only when all eight wait, with
+       ``LOOP_BIT_FIFO_CONFIG`` at 8, so ``INT_STATUS.BIT_LEVEL`` must be set before the pops and
+       clear after them and a W1C
      - data bits, invariant
 
 Cover points
@@ -340,25 +346,32 @@ in cycles b + 6 to b + 91.
 Results
 =======
 
-The last run of all tests with the default seed gave these numbers. On two cores the build took
-91 seconds and the run 55 seconds. Seeds 7 and 99 also passed every test.
+The last run of ``make test-top`` with the default seed gave these numbers. It took 206 seconds of
+processor time (6 minutes 38 seconds of wall time on a shared 8-core machine). The two data-bit tests
+take 75 to 80 seconds each. Other seeds were not run after the data-bit tests were added.
 
-================= ====== ======= ========= ======= ===== ======================= ==========
-Test              Result Checks  Visits    Records Dumps Loop updates (align)    Cycles
-================= ====== ======= ========= ======= ===== ======================= ==========
-registers         PASS       211         7       0     0 0 (0)                          662
-measure           PASS   200,934 3,342,046   1,000   104 104 (16)                 1,053,725
-visits            PASS         4    41,416       0     0 0 (0)                       22,904
-epoch_spacing     PASS     1,673    65,357       9     0 0 (0)                       23,709
-restart           PASS    25,300   531,838     139    31 20 (3)                     176,742
-pps               PASS       445         4       0     0 0 (0)                      195,458
-events            PASS        53         0       0     0 0 (0)                        2,912
-interrupts        PASS        30         0       0     0 0 (0)                        2,003
-reset             PASS       630    37,321       3     0 0 (0)                       39,956
-firmware_restart  PASS     1,097    51,753       6     0 0 (0)                       21,852
-reconfigure       PASS     9,066   925,752      48    48 48 (11)                    293,907
-front_end         PASS         3 1,350,918       0    63 63 (15)                    426,559
-================= ====== ======= ========= ======= ===== ======================= ==========
+==================== ====== ======= ========= ======= ===== ======================= ===========
+Test                 Result Checks  Visits    Records Dumps Loop updates (align)    Cycles
+==================== ====== ======= ========= ======= ===== ======================= ===========
+registers            PASS       211         7       0     0 0 (0)                           662
+measure              PASS   201,090 3,342,046   1,000   156 156 (6)                   1,053,725
+visits               PASS         4    41,416       0     0 0 (0)                        22,904
+epoch_spacing        PASS     1,673    65,357       9     0 0 (0)                        23,709
+restart              PASS    25,331   531,838     139    31 20 (1)                      176,742
+pps                  PASS       445         4       0     0 0 (0)                       195,458
+events               PASS        53         0       0     0 0 (0)                         2,912
+interrupts           PASS        30         0       0     0 0 (0)                         2,003
+reset                PASS       995    37,377       5     0 0 (0)                        39,992
+firmware_restart     PASS     1,097    51,753       6     0 0 (0)                        21,852
+reconfigure          PASS     9,114   925,752      48    48 48 (9)                      293,907
+front_end            PASS        70 1,350,918       0    67 67 (13)                     426,559
+init_start           PASS        61    98,379       0     6 5 (0)                       253,838
+init_commit_busy     PASS       167         0       0     0 0 (0)                         2,472
+pps_reenable         PASS        24         0       0     0 0 (0)                        14,247
+handover_cmd_refusal PASS        14         0       0     0 0 (0)                       112,200
+data_bits_short      PASS       712 5,483,183       0   174 174 (8)                   3,438,477
+data_bits_long       PASS       392 5,483,090       0    94 94 (8)                    3,438,477
+==================== ====== ======= ========= ======= ===== ======================= ===========
 
 Limits
 ======
@@ -998,19 +1011,21 @@ Results
 -------
 
 The last run of ``make test-e2e`` with the default seed passed all four tests. Each test ran
-alone in its process, two at a time, and the run took 2 minutes 22 seconds of wall time, including
-a rebuild of the bench. A build from scratch takes about 90 seconds more.
+alone in its process, two at a time, on a shared 8-core machine under heavy load. The run took
+4 minutes 43 seconds of processor time and 9 minutes 19 seconds of wall time, so the run times
+below are longer than on an idle machine.
 
 ============ ====== ====== ========= ===========
 Test         Result Checks Signal    Run time
 ============ ====== ====== ========= ===========
-cold_start   PASS   1,341  58.1 ms   59 s
-reconfigure  PASS   1,538  40.3 ms   40 s
-reset        PASS   1,357  34.2 ms   39 s
-restart      PASS   622    47.7 ms   57 s
+cold_start   PASS   1,725  58.1 ms   443 s
+reconfigure  PASS   1,740  40.3 ms   382 s
+reset        PASS   1,373  34.2 ms   113 s
+restart      PASS   1,052  47.7 ms   116 s
 ============ ====== ====== ========= ===========
 
-The last run of ``make test-e2e-long`` passed all twelve runs (the four tests on seeds 1, 2 and 3).
+An earlier run of ``make test-e2e-long``, before the bit-edge check was added, passed all twelve
+runs (the four tests on seeds 1, 2 and 3).
 Over those seeds and the default one, the handover frequency error of the 20 handovers stayed
 between -7.01 and 16.84 Hz.
 

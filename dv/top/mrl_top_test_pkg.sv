@@ -839,6 +839,7 @@ package mrl_top_test_pkg;
 
     // Event stamps, merging, overflow and flush
     task test_events();
+      bit [31:0] data, mask;
       reset_dut(4);
       stream_on = 1;
       wait_cycles(20);
@@ -863,10 +864,22 @@ package mrl_top_test_pkg;
       wait_cycles(80);
       read_expect("EVENT_LEVEL", timing.event_fifo.size());
       read_expect("EVENT_DROPPED", timing.events_dropped);
+
+      // Check the overflow bit and the level source of a full FIFO
+      write_reg("EVENT_CONTROL", regs.put_field("EVENT_CONTROL_THRESHOLD", 3));
+      mask = 32'(regs.value("INT_EVENT_LEVEL_MASK")) | 32'(regs.value("INT_EVENT_OVERFLOW_MASK"));
+      read_reg("INT_STATUS", data);
+      expect_equal("EVENT_LEVEL and EVENT_OVERFLOW with 8 entries", data & mask, mask);
+      write_reg("INT_STATUS", mask);
+      read_reg("INT_STATUS", data);
+      expect_equal("EVENT_LEVEL after W1C with 8 entries", data & mask, regs.value("INT_EVENT_LEVEL_MASK"));
       check_event_pops(3);
       write_reg("EVENT_CONTROL", regs.put_field("EVENT_CONTROL_FLUSH", 1));
       timing.event_fifo.delete();
       read_expect("EVENT_LEVEL", 0, "after flush");
+      write_reg("INT_STATUS", mask);
+      read_reg("INT_STATUS", data);
+      expect_equal("EVENT_LEVEL after W1C with an empty FIFO", data & mask, 0);
       check_event_pops(1);
       event_pulse(2, 100);
       check_event_pops(2);
@@ -1153,8 +1166,15 @@ package mrl_top_test_pkg;
               read_expect("MEAS_LEVEL", 0, "after a flush between records");
             end
           end
+          // Flush an event FIFO that holds an entry, and the data-bit FIFO
           default: begin
+            event_pulse(2, 100);
+            read_expect("EVENT_LEVEL", timing.event_fifo.size(), "before an event flush");
+            checks++;
+            if (timing.event_fifo.size() == 0) fail("no event entry to flush");
             write_reg("EVENT_CONTROL", regs.put_field("EVENT_CONTROL_FLUSH", 1));
+            timing.event_fifo.delete();
+            read_expect("EVENT_LEVEL", 0, "after an event flush");
             write_reg("LOOP_BIT_FIFO_FLUSH", 1);
           end
         endcase
@@ -1258,7 +1278,7 @@ package mrl_top_test_pkg;
 
     // Data bits from satellites started in track on their truth
 
-    // Put satellite s on a code epoch at sample start, with a sign change at the bit edge one ms later
+    // Place a satellite on a code epoch at the start sample, with a sign change at the bit edge 1 ms later
     function void place_bit_satellite(int prn, real doppler, longint start);
       real rate;
       mrl_satellite satellite;
@@ -1269,7 +1289,9 @@ package mrl_top_test_pkg;
       satellite.data_bits[1] = -satellite.data_bits[0];
     endfunction
 
-    // Carrier phase of the channel that wipes a satellite to a positive prompt I at sample n
+    // Give the carrier phase that wipes a satellite to a positive prompt I at sample n.
+    // The front end mixes with its table entry at (k + 0.5) x 45 degrees, which lies 1/16 cycle past
+    // the exact IF phase of every sample, so the truth is shifted by 1/16 cycle.
     function bit [31:0] truth_carrier_phase(mrl_satellite satellite, longint n);
       real cycles;
       cycles = satellite.carrier_phase_cycles + satellite.doppler_hz * real'(n) / SAMPLE_RATE_HZ - 0.0625;
@@ -1277,7 +1299,7 @@ package mrl_top_test_pkg;
       return 32'(longint'(cycles * 4294967296.0));
     endfunction
 
-    // Signed carrier phase error of a channel model against its satellite, in cycles
+    // Measure the carrier phase error of a channel model against its satellite, in cycles
     function real carrier_residual(mrl_satellite satellite, bit [63:0] phase, longint n);
       real truth, channel;
       truth = satellite.carrier_phase_cycles + satellite.doppler_hz * real'(n) / SAMPLE_RATE_HZ - 0.0625;
@@ -1286,7 +1308,7 @@ package mrl_top_test_pkg;
       return truth - $floor(truth + 0.5);
     endfunction
 
-    // Last sample whose code position lies before the given chip count
+    // Find the last sample whose code position lies before the given chip count
     function longint last_before(mrl_satellite satellite, real chips);
       real rate;
       rate = (CHIP_RATE_HZ + satellite.doppler_hz / CARRIER_TO_CODE) / SAMPLE_RATE_HZ;
@@ -1322,7 +1344,7 @@ package mrl_top_test_pkg;
       end
     endtask
 
-    // Eight channels on two profiles each, tracked from their truth to one whole data bit
+    // Track eight channels, two on each profile, from their truth to one whole data bit
     task test_data_bits(int lengths[NUM_PROFILES]);
       localparam int CHANNELS = 8;
       longint starts[CHANNELS];
@@ -1336,6 +1358,7 @@ package mrl_top_test_pkg;
       int whole_dumps[int];
       longint stop;
       bit [63:0] applied;
+      bit [31:0] status, bit_level;
       bit refused;
 
       // Place the sky and start the stream with sample 0 on IF phase 0
@@ -1353,6 +1376,7 @@ package mrl_top_test_pkg;
       program_dump_lengths(lengths);
       write_reg("LOOP_BITSYNC_CONFIG", regs.put_field("LOOP_BITSYNC_CONFIG_THRESHOLD", 1) |
                                        regs.put_field("LOOP_BITSYNC_CONFIG_MARGIN", 1));
+      write_reg("LOOP_BIT_FIFO_CONFIG", regs.put_field("LOOP_BIT_FIFO_CONFIG_LEVEL", CHANNELS));
       keep_popped = 1;
       stream_on = 1;
       wait_cycles(40);
@@ -1385,12 +1409,20 @@ package mrl_top_test_pkg;
       end
       while (next_index < 64'(stop + 2000)) begin
         wait_sample(next_index + 64'(SAMPLES_PER_MS));
-        pop_bits(seen_channel, seen_sign, seen_end);
         if (next_index % (10 * SAMPLES_PER_MS) < SAMPLES_PER_MS)
-          $display("[%0d] %.1f ms of signal, %0d dumps, %0d bits", now(),
-                   real'(next_index) / real'(SAMPLES_PER_MS), popped.size(), seen_channel.size());
+          $display("[%0d] %.1f ms of signal, %0d dumps", now(), real'(next_index) / real'(SAMPLES_PER_MS),
+                   popped.size());
       end
+
+      // Check the BIT_LEVEL source with every bit waiting, then pop the bits
+      bit_level = 32'(regs.value("INT_BIT_LEVEL_MASK"));
+      read_expect("LOOP_BIT_FIFO_STATUS", CHANNELS, "with every bit pushed");
+      read_reg("INT_STATUS", status);
+      expect_equal("BIT_LEVEL at the threshold", status & bit_level, bit_level);
       pop_bits(seen_channel, seen_sign, seen_end);
+      write_reg("INT_STATUS", bit_level);
+      read_reg("INT_STATUS", status);
+      expect_equal("BIT_LEVEL after the pops and a W1C", status & bit_level, 0);
       keep_popped = 0;
 
       // Check every dump against the bit edges of the truth and sum the expected bits
@@ -1448,9 +1480,8 @@ package mrl_top_test_pkg;
         last_end[ch] = longint'(dump.sample_index);
       end
 
-      // Every channel synced on its planted edge, and every dump length made whole dumps
+      // Check bit sync on the planted edge and whole dumps of every length
       for (int ch = 0; ch < CHANNELS; ch++) begin
-        bit [31:0] status;
         bit error;
         checks++;
         if (!corr.channels[ch].bit_synced) fail($sformatf("channel %0d never reached bit sync", ch));
