@@ -346,9 +346,10 @@ in cycles b + 6 to b + 91.
 Results
 =======
 
-The last run of ``make test-top`` with the default seed gave these numbers. It took 206 seconds of
-processor time (6 minutes 38 seconds of wall time on a shared 8-core machine). The two data-bit tests
-take 75 to 80 seconds each. Other seeds were not run after the data-bit tests were added.
+The last run of ``make test-top`` with the default seed gave these numbers. It took 223 seconds of
+processor time (15 minutes of wall time on a shared 8-core machine under heavy load). The two
+data-bit tests take 75 to 80 seconds of processor time each. Other seeds were not run after the
+data-bit tests were added.
 
 ==================== ====== ======= ========= ======= ===== ======================= ===========
 Test                 Result Checks  Visits    Records Dumps Loop updates (align)    Cycles
@@ -359,18 +360,18 @@ visits               PASS         4    41,416       0     0 0 (0)               
 epoch_spacing        PASS     1,673    65,357       9     0 0 (0)                        23,709
 restart              PASS    25,331   531,838     139    31 20 (1)                      176,742
 pps                  PASS       445         4       0     0 0 (0)                       195,458
-events               PASS        53         0       0     0 0 (0)                         2,912
+events               PASS        56         0       0     0 0 (0)                         2,924
 interrupts           PASS        30         0       0     0 0 (0)                         2,003
 reset                PASS       995    37,377       5     0 0 (0)                        39,992
-firmware_restart     PASS     1,097    51,753       6     0 0 (0)                        21,852
-reconfigure          PASS     9,114   925,752      48    48 48 (9)                      293,907
-front_end            PASS        70 1,350,918       0    67 67 (13)                     426,559
+firmware_restart     PASS     1,285    53,041       7     0 0 (0)                        22,324
+reconfigure          PASS     9,114   925,755      48    48 48 (7)                      293,907
+front_end            PASS        72 1,350,918       0    69 69 (16)                     426,559
 init_start           PASS        61    98,379       0     6 5 (0)                       253,838
 init_commit_busy     PASS       167         0       0     0 0 (0)                         2,472
 pps_reenable         PASS        24         0       0     0 0 (0)                        14,247
 handover_cmd_refusal PASS        14         0       0     0 0 (0)                       112,200
-data_bits_short      PASS       712 5,483,183       0   174 174 (8)                   3,438,477
-data_bits_long       PASS       392 5,483,090       0    94 94 (8)                    3,438,477
+data_bits_short      PASS       715 5,482,863       0   174 174 (8)                   3,438,280
+data_bits_long       PASS       395 5,482,774       0    94 94 (8)                    3,438,280
 ==================== ====== ======= ========= ======= ===== ======================= ===========
 
 Limits
