@@ -28,6 +28,7 @@ module mrl_csr_loop
     output logic                              o_level_hit,
     // register port, 0x400 to 0x7FF
     input  logic                              i_reg_setup,
+    input  logic           [            11:0] i_setup_addr,
     input  logic                              i_reg_sel,
     input  logic                              i_reg_write,
     input  logic           [            11:0] i_reg_addr,
@@ -83,6 +84,8 @@ module mrl_csr_loop
   logic                                 refused;
   logic                                 reg_write;
   logic                                 reg_read;
+  logic          [                 9:0] setup_offset;
+  logic                                 setup_in_status;
   logic          [                31:0] profile_rdata;
 
   // Split the region offset
@@ -93,9 +96,12 @@ module mrl_csr_loop
   assign profile_word = offset[4:2];
 
   // Start a status read in the setup phase, so the word is ready in the access phase
-  assign o_stat_req.valid = i_reg_setup && !i_reg_write && i_reg_addr[11:10] == 2'b01 && in_status;
-  assign o_stat_req.channel = channel_t'(offset[9:5] - 5'd8);
-  assign o_stat_req.item = loop_stat_item_e'(offset[4:2]);
+  // The setup address comes straight from the bus, because the access address is registered.
+  assign setup_offset = i_setup_addr[9:0];
+  assign setup_in_status = setup_offset >= 10'h100 && setup_offset < 10'h300;
+  assign o_stat_req.valid = i_reg_setup && !i_reg_write && i_setup_addr[11:10] == 2'b01 && setup_in_status;
+  assign o_stat_req.channel = channel_t'(setup_offset[9:5] - 5'd8);
+  assign o_stat_req.item = loop_stat_item_e'(setup_offset[4:2]);
 
   always_comb begin
     known = 1'b1;
