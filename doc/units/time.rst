@@ -81,6 +81,13 @@ completing cycle then needs one addition and two sign tests (``M > 0`` and ``M +
 what keeps the guard check inside one cycle. A candidate that would fall below zero fails the second
 test, so a large negative change is deferred rather than applied.
 
+The first access cycle also registers the sums that the refusal compares with
+``(PPS_WIDTH + G) * 2^16``: ``P + O`` or ``P' + O`` for the next interval, ``P + O + D`` for a
+deferred offset, and ``O + D`` for the range check. They are formed with the offset that follows the
+first access cycle, which differs from the current one only when an edge clears it. The refusal,
+which leaves through ``o_pslverr``, is then one compare deep in the completing cycle. An assertion
+checks that the registered sums equal those of the completing cycle.
+
 An immediate commit and an edge can never meet. An immediate commit needs ``T > (w + G) * 2^16``
 with G of at least 16, and the comparator fires only when ``T`` is at most one cycle away. An
 assertion checks this, and another checks that the interval ``I`` never falls below
@@ -110,25 +117,34 @@ parallel so the commit decision only selects between them) and the 64-bit epoch 
 feed ``o_epoch`` into ``mrl_corr``. The index compared by the arm check is kept in a register one ahead
 of the sample counter, so no incrementer sits in front of that comparison.
 
-The unit was checked alone with Yosys (Kogge-Stone adders, ABC mapping to the IHP SG13G2 slow
-library at 1.08 V and 125 C) and OpenSTA, without placement, wires or clock skew, and with 2 ns of
-input and output delay: it meets 12.22 ns with 0.2 ns of slack when ABC is given a 7 ns target. The
-worst path ends at the refusal output of the commit check. This is an early estimate, not a
-sign-off result.
+The read multiplexers of the three parts end at the read data register of ``mrl_csr``, so no path
+runs from a time register to ``o_prdata``. The commit refusal still leaves through ``o_pslverr``
+without a register. In the reduced synthesis run of the register read path (see Synthesis and
+timing) it is the worst endpoint, at 1.092 ns after buffering, which is under the 10% margin, and it
+is listed there with a suggested cut.
 
 Proof
 -----
 
-``formal/time/pps_schedule.sby`` proves by k-induction with SymbiYosys (depth 8, so the result holds for
-every reachable state) that while PPS is enabled the scheduled target stays ahead of the cycle
-counter, the edge comparator never misses its cycle, the interval, the period and the period plus
-the pending offset stay at or above ``(PPS_WIDTH + G) * 2^16``, the margin used by a commit equals
-``T`` minus the horizon, and an applied commit never meets an edge. The register port is driven as
-``mrl_csr`` drives it (a setup cycle after every completed access, inputs held during the wait
-state), and the cycle counter and the target are assumed to stay below 2^60 cycles, which is more
-than 400 years at 81.84 MHz. ``formal/time/pps_schedule_reach.sby`` shows that an applied commit, a
-deferred commit and a scheduled edge are reachable within 12 steps. An edge itself needs more than 20 steps
-after reset, which takes the solver far too long, so edges are shown by simulation only.
+``formal/time/pps_schedule.sby`` proves by k-induction with SymbiYosys (depth 8, bitwuzla, so the
+result holds for every reachable state) that while PPS is enabled the scheduled target stays ahead
+of the cycle counter, the edge comparator never misses its cycle, the interval, the period and the
+period plus the pending offset stay at or above ``(PPS_WIDTH + G) * 2^16``, the margin used by a
+commit equals ``T`` minus the horizon, and an applied commit never meets an edge. It also proves
+that every reported edge rises on ``o_pps``: while a pulse is high, the next edge lies after the
+last cycle of that pulse, so the comparator never fires while the pulse register is high. The job
+reads all five files of the unit with ``mrl_time`` as top. The properties sit in ``mrl_time_pps``,
+the register port is driven by assumptions in ``mrl_time`` as ``mrl_csr`` drives it (a setup cycle
+after every completed access, inputs held during the wait state), and ``mrl_time_base`` and
+``mrl_time_pps`` assume that the cycle counter and the target stay below 2^60 cycles, which is more
+than 400 years at 81.84 MHz. The proof takes about 5 minutes. With yices it had not finished after
+20 minutes.
+
+``formal/time/pps_schedule_reach.sby`` shows within 14 steps that an applied commit, a deferred
+commit, a scheduled edge, a commit deferred with the margin exactly 0 and a commit applied with the
+smallest positive margin (one 2^-16 cycle) are reachable. The last one needs 12 steps.
+``formal/time/pps_edge_reach.sby`` defines ``FORMAL_EDGE`` and shows with bitwuzla that an edge
+fires, which takes 22 steps after reset because the guard is at least 16 cycles.
 
 The proof found one fault, since fixed: a period commit was checked only as ``P + O``, so with a
 positive offset pending a period below the width plus the guard was accepted, and the interval after
@@ -147,6 +163,12 @@ Property                         Meaning
 ``p_pps_target_ahead``           the scheduled target stays ahead of the cycle counter
 ``p_pps_fire_not_late``          the scheduled edge is never in the past
 ``p_pps_no_commit_clash``        an immediate commit and an edge never fall in one cycle
+``p_pps_pulse_clear``            while a pulse is high, the scheduled edge lies after its last cycle
+``p_pps_edge_rises``             the comparator never fires while the pulse register is high
 ``p_pps_pulse_width``            the output is high in the cycle after a fire
+``p_commit_sums_staged``         the sums staged in the first access cycle equal those of the
+                                 completing cycle
 ``p_commit_one_wait``            a commit takes exactly one wait state
+``p_error_with_ready``           the region answers an error only with ready
+``p_push_closes_window``         the event window closes in the cycle after its push
 ================================ =================================================================

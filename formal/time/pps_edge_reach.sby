@@ -1,9 +1,9 @@
 [options]
 mode cover
-depth 28
+depth 24
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D FORMAL_EDGE -U SYNTHESIS --top mrl_time mrl_pkg.sv mrl_time_pkg.sv mrl_sync.sv mrl_time_base.sv mrl_time_pps.sv mrl_time_event.sv mrl_time.sv

@@ -3,7 +3,7 @@ mode prove
 depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -U SYNTHESIS --top mrl_time mrl_pkg.sv mrl_time_pkg.sv mrl_sync.sv mrl_time_base.sv mrl_time_pps.sv mrl_time_event.sv mrl_time.sv

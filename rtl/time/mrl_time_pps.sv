@@ -53,6 +53,9 @@ module mrl_time_pps
   logic                         commit_period_r;
   logic signed [   DELTA_W-1:0] commit_delta_r;
   logic        [    SPAN_W-1:0] commit_period_value_r;
+  logic signed [   DELTA_W-1:0] commit_follow_r;
+  logic signed [   DELTA_W-1:0] commit_follow_deferred_r;
+  logic signed [   DELTA_W-1:0] commit_offset_after_r;
 
   // High-word holding registers
   logic        [          31:0] pps_next_hold_r;
@@ -63,6 +66,12 @@ module mrl_time_pps
   logic                         commit_first;
   logic        [    SPAN_W-1:0] commit_value;
   logic signed [   DELTA_W-1:0] stage_delta;
+  logic signed [   DELTA_W-1:0] stage_change;
+  logic signed [   DELTA_W-1:0] offset_next;
+  logic signed [   DELTA_W-1:0] span_next;
+  logic signed [   DELTA_W-1:0] stage_follow;
+  logic signed [   DELTA_W-1:0] stage_follow_deferred;
+  logic signed [   DELTA_W-1:0] stage_offset_after;
   logic        [          32:0] width_guard_sum;
   logic signed [   DELTA_W-1:0] width_guard;
   cycle_t                       pulse_end_guard;
@@ -127,18 +136,37 @@ module mrl_time_pps
       commit_value
   ));
 
+  // Form the period and offset sums of the completing cycle ahead of it
+  // Only an edge can change the offset at the end of the first access cycle, so the sums take the
+  // offset that follows it. This keeps the refusal, which leaves through o_pslverr, one compare deep.
+  assign stage_change = DELTA_W'($signed(commit_value));
+  assign offset_next = pps_fire ? '0 : offset_wide;
+  assign span_next = pps_fire ? period_wide : fire_span;
+  assign stage_follow = (i_reg_addr == ADDR_PPS_PERIOD_HI) ? $signed(
+      {2'b00, commit_value}
+  ) + offset_next : span_next;
+  assign stage_follow_deferred = (i_reg_addr == ADDR_PPS_PERIOD_HI) ?
+      stage_follow : span_next + stage_change;
+  assign stage_offset_after = offset_next + stage_change;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       commit_second_r <= 1'b0;
       commit_period_r <= 1'b0;
       commit_delta_r <= '0;
       commit_period_value_r <= '0;
+      commit_follow_r <= '0;
+      commit_follow_deferred_r <= '0;
+      commit_offset_after_r <= '0;
     end else begin
       commit_second_r <= commit_first;
       if (commit_first) begin
         commit_period_r <= i_reg_addr == ADDR_PPS_PERIOD_HI;
         commit_period_value_r <= commit_value;
         commit_delta_r <= stage_delta;
+        commit_follow_r <= stage_follow;
+        commit_follow_deferred_r <= stage_follow_deferred;
+        commit_offset_after_r <= stage_offset_after;
       end
     end
   end
@@ -157,13 +185,9 @@ module mrl_time_pps
       {2'b00, cycle_t'(pps_count_r) + cycle_t'(2), 16'h0000}
   );
   assign interval_after = pps_interval_r + commit_delta_r;
-  assign follow_immediate = commit_period_r ? $signed(
-      {2'b00, commit_period_value_r}
-  ) + offset_wide : period_wide + offset_wide;
-  assign offset_after = offset_wide + commit_delta_r;
-  assign follow_deferred = commit_period_r ? $signed(
-      {2'b00, commit_period_value_r}
-  ) + offset_wide : period_wide + offset_after;
+  assign follow_immediate = commit_follow_r;
+  assign offset_after = commit_offset_after_r;
+  assign follow_deferred = commit_follow_deferred_r;
 
   always_comb begin
     if (commit_immediate) begin
@@ -369,6 +393,15 @@ module mrl_time_pps
           {2'b00, pps_horizon_r, 16'h0000}
       ));
       assert (!(pps_fire && commit_immediate_done));
+      assert (!pps_en_r || !pps_out_r || formal_edge_cycle > i_cycle + cycle_t'(pps_count_r) + 1'b1);
+      assert (!pps_fire || !pps_out_r);
+      assert (!commit_second_r || commit_follow_r == (commit_period_r ? $signed(
+          {2'b00, commit_period_value_r}
+      ) + offset_wide : period_wide + offset_wide));
+      assert (!commit_second_r || commit_period_r ||
+              commit_offset_after_r == offset_wide + commit_delta_r);
+      assert (!commit_second_r || commit_follow_deferred_r == (commit_period_r ?
+          commit_follow_r : period_wide + commit_offset_after_r));
     end
   end
 
@@ -378,8 +411,19 @@ module mrl_time_pps
       cover (commit_immediate_done);
       cover (commit_deferred_done && pps_en_r);
       cover (pps_en_r && pps_edge_valid_r);
+      cover (commit_deferred_done && pps_en_r && pps_margin_r == '0);
+      cover (commit_immediate_done && pps_margin_r == MARGIN_W'(1));
     end
   end
+
+`ifdef FORMAL_EDGE
+  // Reach an edge in its own job, because the guard puts it at least 17 cycles after the enable
+  always @(posedge i_clk) begin
+    if (formal_past_valid && i_rst_n) begin
+      cover (pps_fire);
+    end
+  end
+`endif
 `else
 `ifndef SYNTHESIS
   // PPS invariants
@@ -410,6 +454,12 @@ module mrl_time_pps
   endproperty
   assert property (p_pps_no_commit_clash);
 
+  property p_pps_pulse_clear;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      pps_en_r && pps_out_r |-> pps_edge_pre_r > i_cycle + cycle_t'(pps_count_r) || !pps_edge_valid_r;
+  endproperty
+  assert property (p_pps_pulse_clear);
+
   property p_pps_edge_rises;
     @(posedge i_clk) disable iff (!i_rst_n) pps_fire |-> !pps_out_r;
   endproperty
@@ -419,6 +469,17 @@ module mrl_time_pps
     @(posedge i_clk) disable iff (!i_rst_n) pps_fire |=> o_pps;
   endproperty
   assert property (p_pps_pulse_width);
+
+  property p_commit_sums_staged;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      commit_second_r |-> commit_follow_r == (commit_period_r ? $signed(
+        {2'b00, commit_period_value_r}
+    ) + offset_wide : period_wide + offset_wide) &&
+        (commit_period_r || commit_offset_after_r == offset_wide + commit_delta_r) &&
+        commit_follow_deferred_r ==
+        (commit_period_r ? commit_follow_r : period_wide + commit_offset_after_r);
+  endproperty
+  assert property (p_commit_sums_staged);
 
   property p_commit_one_wait;
     @(posedge i_clk) disable iff (!i_rst_n) i_reg_sel && o_hold |=> i_reg_sel && !o_hold;
