@@ -194,6 +194,27 @@ fixed at its cause unless the last column says it is open.
      - medium
      - An enable or an immediate commit that would put the new edge inside a pulse still high is refused.
      - ``top.pps_reenable``, and a simulation assertion on every reported edge
+   * - A 64-bit counter read whose low word carried into the high word between the ``_LO`` and
+       ``_HI`` reads had never been run, because no counter can be preloaded and 2^32 cycles is out
+       of reach in simulation. A torn pair would have gone unseen.
+     - medium
+     - None needed in the RTL, because the ``_LO`` read copies the high word in the same cycle. The
+       bench now deposits a value a few counts below the carry from outside the product and reads
+       pairs across it.
+     - ``top.counter_carry``, ``top.hold_reset``
+   * - With the APB read data registered, a block that stayed selected in the extra wait cycle
+       would have seen one read twice and popped a FIFO twice or reloaded a holding register.
+     - high
+     - ``mrl_csr`` drops the block's select in the cycle in which it holds the read data.
+     - ``top.counter_carry``, ``top.events``, ``top.measure``
+   * - A reduced synthesis of the register block and the time unit showed the PPS commit refusal
+       failing at ``o_pslverr`` by 0.250 ns after buffering. The refusal added the period, the offset
+       and the change in the completing cycle and then compared the sum.
+     - medium
+     - The sums are formed in the first access cycle with the offset that follows it and registered,
+       and an assertion checks them in the completing cycle. The path now has 1.092 ns of slack,
+       still under the 10% margin.
+     - formal job ``pps_schedule``, ``top.pps``, the register read path run in Synthesis and timing
    * - Sub-bins double the cells of the cold search at 1 ms and 1 kHz steps.
      - medium
      - None needed so far. The measured cold search takes 35.59 ms. With every PRN detected and the

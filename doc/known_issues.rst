@@ -62,9 +62,6 @@ limit of two waivers. The others need a new test or an equivalence proof.
    * - ``mutants.19``
      - Survives ``fft.*``. The reset value of the transform direction is replaced by the first point
        of every transform, so it is likely equivalent, but no proof has been run.
-   * - ``mutants.29``
-     - Survives ``top.*``. No test reads ``TIME_CYCLE_HI`` after reset before any ``TIME_CYCLE_LO``
-       read, which is the only way to see the reset value of its holding register.
 
 Missed or unmeasured targets
 ----------------------------
@@ -85,9 +82,11 @@ Missed or unmeasured targets
        on, the search may pass 40 ms. That case is not measured.
    * - Timing at 81.84 MHz, slow corner
      - Not met. After pre-placement buffering, 18 endpoints in the acquisition drift multiplier fail
-       by up to 0.762 ns, and the APB read path from ``i_paddr`` to ``o_prdata`` has 0.885 ns of slack,
-       under a 10% margin. No placed timing exists. The three steps of ``make synth`` were run one by
-       one on the sources of an earlier state, not end to end in one call.
+       by up to 0.762 ns. No placed timing exists. The three steps of ``make synth`` were run one by
+       one on the sources of an earlier state, not end to end in one call, and that full run predates
+       the APB read data register. A reduced run of the register block and the time unit meets timing
+       with the PPS commit refusal reaching ``o_pslverr`` at 1.092 ns of slack after buffering, under
+       the 10% margin.
    * - Area
      - The design synthesizes to about 744,000 cells with 80,278 flops. The FFT twiddle tables are
        logic (about 125,000 cells), and the acquisition result table (8,032 bits) and the loop channel
@@ -111,9 +110,6 @@ Weaknesses and untested paths
 
    * - Item
      - Reason
-   * - 64-bit counter reads across a carry
-     - Not tested. No counter can be preloaded and 2^32 cycles is out of reach in simulation, so only
-       the holding registers are tested.
    * - Cross-correlation level test
      - The observed peak includes the noise mean of N sums while the prediction is noise-free, so with
        N above 1 a large margin is needed.

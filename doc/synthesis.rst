@@ -308,10 +308,17 @@ Each entry below comes from the buffered timing. No other endpoint has a setup s
        multiplexer feeds the first stage of ``mrl_acq_mul``. All of it is in one cycle.
      - Register the ``i_a`` operand of ``u_drift`` in ``mrl_acq_ctrl``, or make the frequency peek
        of ``mrl_acq_results`` a registered port like ``o_read``.
-   * - ``i_paddr`` to ``o_prdata`` (0.885 ns, 32 tight endpoints)
-     - The APB address decodes and selects the read data in ``mrl_csr`` with no register between
-       the two ports, so the path gets only the 4.887 ns left between the input and output budgets.
-     - Register the read data and take one wait state through ``o_pready``.
+   * - ``u_time.u_pps/commit_delta_r`` to ``o_pslverr`` (1.092 ns in the reduced run below, not
+       tight in the full run above)
+     - The commit check of the time unit adds the change to the margin in the completing cycle of a
+       commit, tests the sign, and selects the refusal, which leaves through ``o_pslverr`` with no
+       register. It gets the 8.55 ns left before the output budget.
+     - Register the refusal and give commits a second wait state, or stage the margin sum in the
+       first access cycle as the period and offset sums already are.
+
+The full run above predates the read data register of ``mrl_csr``. Its APB read paths
+(``i_paddr`` to ``o_prdata`` with 0.885 ns and ``u_time/pps_offset_r`` to ``o_prdata`` with 0.537 ns
+after buffering) no longer exist.
 
 Outside timing, ``mrl_loop`` keeps its channel state in a 16 × 667 flop array (10,672 bits) and
 ``mrl_acq_results`` keeps its table in a 32 × 251 flop array (8,032 bits). Both are above the
@@ -319,3 +326,87 @@ Outside timing, ``mrl_loop`` keeps its channel state in a 16 × 667 flop array (
 
 Hold at the macro inputs fails by up to 0.728 ns before clock tree synthesis (for example
 ``A_DIN`` of the ``u_acq.u_spectrum`` code RAM), as explained above.
+
+Register read path
+------------------
+
+The register block and the time unit were synthesized inside ``mrl_top`` with the five large units
+as black boxes, in one flat module, with this command::
+
+   make synth BUILD=build/regs SYNTH_BLACKBOXES="mrl_acq mrl_corr mrl_loop mrl_ffe mrl_fe" SYNTH_HIERARCHICAL=0
+
+The flow's Yosys step writes the netlist, and its next step stops because OpenSTA cannot read the
+parameter list of a black box instance. To time the netlist, you remove those parameter lists and
+run ``syn/sta.tcl`` on it. ``syn/repair.tcl`` needs a LEF master for every instance, so for the
+buffered figures the five black box instances are removed as well, and paths from and to them are
+not timed. The flat run maps with ABC, unlike the hierarchical full run, so its figures are close to
+but not the same as those of a full ``make synth``. The last two columns were measured on the
+sources with the read data register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Path (slow corner)
+     - Before, buffered
+     - As mapped
+     - Buffered
+   * - ``i_paddr`` to ``o_prdata``
+     - 0.210 ns
+     - no path
+     - no path
+   * - ``u_time/pps_offset_r`` to ``o_prdata``
+     - 0.275 ns
+     - no path
+     - no path
+   * - ``o_pslverr``, worst path
+     - 1.040 ns (from ``u_time/pps_offset_r``)
+     - 0.674 ns (from ``i_pwdata``)
+     - 1.092 ns (from ``u_time.u_pps/commit_delta_r``)
+   * - Worst endpoint other than ``o_pslverr``
+     - 0.210 ns (``o_prdata``)
+     - 2.23 ns (``u_time.u_pps/pps_margin_r``)
+     - 2.43 ns (``u_time.u_pps/pps_margin_r``)
+   * - Endpoints under 1.222 ns
+     - 35
+     - 1
+     - 1
+
+The first column is the same reduced run on the sources before the read data register and the
+split of the time unit. The read data register endpoints (``u_csr/o_prdata``) have 3.87 ns of slack
+as mapped, and the address register (``u_csr/o_time_addr``) 8.20 ns. No setup endpoint fails.
+
+Flop arrays of the correlator, time and register units
+------------------------------------------------------
+
+Every array of the correlator latch bank and mailboxes, the time unit and the register block that
+holds more than 1,024 bits was checked against the IHP macros. None of them fits one, so they stay
+in flops. No single array exceeds 4,096 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Storage
+     - Bits
+     - Reason it stays in flops
+   * - Epoch latch bank (``latch_bank_r`` of ``mrl_corr``)
+     - 16 × 160 = 2,560
+     - The four lanes write it in the same cycles, each lane one channel of its own slot, and the
+       record copy of ``mrl_csr_meas`` reads one entry in the cycle it asks for it. A macro takes one
+       write per port and cycle and returns its data a cycle later, which would change the record
+       timing at the ports. Split by lane, each bank would hold 4 entries, against 64 words in the
+       smallest macro.
+   * - Dump mailboxes (one ``dump_t`` register in each ``mrl_corr_channel``)
+     - 16 × 317 = 5,072 in 16 separate registers
+     - The four lanes write their channels' mailboxes in the same frame, and the loop engine and the
+       handover unit each read any channel in the same cycle. The flow sees 16 registers of 317 bits,
+       not one memory.
+   * - Measurement FIFO (``mrl_csr_meas``)
+     - 256 × 32
+     - Already in a 2P 256x32 macro behind ``mrl_ram_2p``.
+   * - Event FIFO (``mrl_csr``)
+     - 8 × 72 = 576
+     - Under 1,024 bits.
+
+The time unit holds no array.

@@ -116,11 +116,11 @@ gated with ``i_rst_n``.
 Timing
 ------
 
-The block was checked alone in the same way as the time unit (Yosys with Kogge-Stone adders, ABC
-mapping to the SG13G2 slow library with a 7 ns target, OpenSTA without placement, 2 ns of input and
-output delay). It meets 12.22 ns with 2.7 ns of slack. In the top level the APB inputs reach the time
-unit's commit check through the region decode, so the top-level constraints must leave the
-``o_pslverr`` path that margin.
+``o_prdata`` comes straight from the read data register, and ``i_paddr`` goes straight into the
+address register. Write refusals are not registered, so ``i_pwrite``, ``i_pstrb`` and ``i_pwdata``
+still reach ``o_pslverr`` through the refusal rules. The commit refusal of the time unit reaches
+``o_pslverr`` through ``o_reg_error`` and the region multiplexer, and it is the worst endpoint of the
+reduced synthesis run (see Synthesis and timing).
 
 Assertions
 ----------
