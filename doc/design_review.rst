@@ -193,7 +193,7 @@ fixed at its cause unless the last column says it is open.
        that never rose on ``o_pps``.
      - medium
      - An enable or an immediate commit that would put the new edge inside a pulse still high is refused.
-     - ``top.pps_reenable``, and a simulation assertion on every reported edge
+     - ``top.pps_reenable``, formal job ``pps_schedule``
    * - A 64-bit counter read whose low word carried into the high word between the ``_LO`` and
        ``_HI`` reads had never been run, because no counter can be preloaded and 2^32 cycles is out
        of reach in simulation. A torn pair would have gone unseen.

@@ -139,9 +139,6 @@ Weaknesses and untested paths
    * - Resampler
      - One output in 128 sums 7 inputs instead of 8, so its amplitude is about 1/8 lower. The
        divide-by-4 scaling assumes noise-dominated input.
-   * - PPS pulse overlap
-     - The rule that every reported edge rises on ``o_pps`` is checked by a simulation assertion, not
-       by the PPS proof, which also does not reach an edge.
    * - Top-level loop settings
      - The measurement test closes the loops with small untuned gains, so it checks no loss of lock.
        The end-to-end bench checks lock on the other channels during reconfiguration.
