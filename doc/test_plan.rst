@@ -3,7 +3,8 @@ Test plan
 =========
 
 The top-level bench drives ``mrl_top`` through its pins only: the sample port, the APB4 slave,
-``i_event``, ``o_pps`` and ``o_irq``. Expected values come from a transaction-level reference model
+``i_event``, ``o_pps`` and ``o_irq``. The one exception is ``counter_carry``, which overwrites a time
+counter from the bench to reach a carry. Expected values come from a transaction-level reference model
 written from the interface specification, never from the design. Unit benches for ``mrl_fft``,
 ``mrl_corr``, ``mrl_loop`` and ``mrl_acq`` are described by their own sections.
 
@@ -874,7 +875,7 @@ reconfigure  Six channels started by firmware in track. After lock, channel 5 ge
              case 5.
 reset        Reset during a search (phase 1) with three channels tracking, and during a
              handover collecting its prompt sums. After each reset, an ``ID`` read has
-             its setup phase in cycle 0 with no wait state, and a strobe in cycle 0
+             its setup phase in cycle 0 and one wait state, and a strobe in cycle 0
              becomes sample 0 with its baseband strobe in cycle 2. Every channel and
              handover channel status, ``ACQ_STATUS``, ``INT_STATUS``, ``CH_BUSY``,
              ``CH_LOCK_LOST``, the data-bit and measurement FIFO levels,
