@@ -131,7 +131,7 @@ Property                             Meaning
 ``p_error_with_ready``               PSLVERR only with PREADY
 ``p_ready_in_access``                PREADY only in an access cycle outside reset
 ``p_write_wait``                     a write takes at most one wait state
-``p_read_waits``                     a read takes at most two wait states
+``p_read_after_block``               a read completes in the cycle after its block answers, once
 ``p_read_data_held``                 held read data is shown only inside its read transfer
 ``p_enable_after_setup`` (assumed)   the master follows setup with access
 ``p_stable_in_access`` (assumed)     the master holds address, direction and data in a wait

@@ -707,12 +707,10 @@ module mrl_csr
   endproperty
   assert property (p_write_wait);
 
-  property p_read_waits;
-    @(posedge i_clk) disable iff (!i_rst_n) i_psel && i_penable && !i_pwrite && !o_pready && $past(
-        i_psel && i_penable && !o_pready
-    ) |=> o_pready;
+  property p_read_after_block;
+    @(posedge i_clk) disable iff (!i_rst_n) read_complete |=> o_pready && !read_complete;
   endproperty
-  assert property (p_read_waits);
+  assert property (p_read_after_block);
 
   property p_read_data_held;
     @(posedge i_clk) disable iff (!i_rst_n) read_held_r |-> i_psel && i_penable && !i_pwrite;
