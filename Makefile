@@ -40,8 +40,10 @@ formal:
 	@scripts/formal.sh $(BUILD)/formal
 
 # Run the planted faults of the mutant table against their tests
+# Python started in the C locale would set LC_CTYPE for the builds it runs, and ccache hashes the
+# locale, so every mutant build would miss the objects of make test. Coercion is turned off to avoid it.
 mutants:
-	@python3 scripts/mutants.py run --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
+	@PYTHONCOERCECLOCALE=0 python3 scripts/mutants.py run --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
 
 # Draw a unit's share of mutant lines into the table (UNIT=name)
 mutants-draw:
