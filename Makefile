@@ -40,8 +40,8 @@ formal:
 	@scripts/formal.sh $(BUILD)/formal
 
 # Run the planted faults of the mutant table against their tests
-# Python started in the C locale would set LC_CTYPE for the builds it runs, and ccache hashes the
-# locale, so every mutant build would miss the objects of make test. Coercion is turned off to avoid it.
+# Turn off Python's locale coercion, because in the C locale it sets LC_CTYPE for every build it
+# starts and ccache hashes the locale, so mutant builds would miss the objects of make test.
 mutants:
 	@PYTHONCOERCECLOCALE=0 python3 scripts/mutants.py run --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
 

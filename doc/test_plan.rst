@@ -985,7 +985,9 @@ directory. The benches of ``make test`` fill the cache, and each mutant row, whi
 in a copy under ``build/mutants``, reuses every object whose C++ file did not change. Verilator is
 called with ``--output-groups 0`` so that each of its output files is compiled on its own. Grouped
 files would change as a whole when one module changes and then miss the cache. ``make mutants`` uses
-ccache whenever it is installed, also outside CI.
+ccache whenever it is installed, also outside CI. It starts Python with locale coercion turned off
+(``PYTHONCOERCECLOCALE=0``), because ccache hashes ``LC_CTYPE`` and a coerced locale would make every
+mutant build miss the objects of ``make test``.
 
 Mutant rows
 -----------
