@@ -996,8 +996,9 @@ Mutant rows
 builds only the bench that the row's test column names, and stops that bench at the first failure
 of a matching test, which is the kill. A row whose test column names one test of the top-level or
 end-to-end bench (for example ``top.pps``) runs only that test. Such a column is narrowed from
-``top.*`` only when that test kills the row. Rows run as many at a time as there are cores, up to
-four, and the longest rows start first.
+``top.*`` only when that test kills the row. The handover and loop benches print each result as
+soon as its test ends, so a failure is seen without waiting for the other tests. Rows run as many
+at a time as there are cores, up to four, and the longest rows start first.
 
 A row counts as run only when its bench built and printed results. A build failure, a crash without
 a result, or no result within 900 s of wall time is reported as a row that did not run. The target
