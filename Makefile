@@ -40,8 +40,10 @@ formal:
 	@scripts/formal.sh $(BUILD)/formal
 
 # Run the planted faults of the mutant table against their tests
+# Turn off Python's locale coercion, because in the C locale it sets LC_CTYPE for every build it
+# starts and ccache hashes the locale, so mutant builds would miss the objects of make test.
 mutants:
-	@python3 scripts/mutants.py run --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
+	@PYTHONCOERCECLOCALE=0 python3 scripts/mutants.py run --build $(BUILD)/mutants --units "$(MUTANT_UNITS)"
 
 # Draw a unit's share of mutant lines into the table (UNIT=name)
 mutants-draw:
