@@ -12,8 +12,9 @@ Running
 
 You run the measurement with ``make coverage``, which calls ``scripts/coverage.sh build/coverage``.
 You can also call the script directly with another output folder. ``COVERAGE_JOBS`` sets how many
-benches run at once (2 by default). The run took 576 s with two benches at a time on an 8-core
-machine that was shared with other builds.
+benches run at once (2 by default). The last run took 2,490 s with two benches at a time on an
+8-core machine that was heavily loaded by other builds. The top-level bench took 1,335 s of it,
+most of which is the two data-bit tests.
 
 ================================= ==============================================================
 Output in ``build/coverage``      Contents
@@ -52,9 +53,10 @@ bench took it. Toggle and expression coverage are not measured.
 Results
 -------
 
-The figures below come from ``make coverage`` on a clean clone of the current tree, with the end-to-end
-bench included and the exclusions of the next section applied. Without exclusions the total is
-93.54 % of lines (3852 of 4118) and 90.83 % of branches (1406 of 1548).
+The figures below come from ``make coverage`` on the working tree of the test plan's data-bit
+tests, with the end-to-end bench included and the exclusions of the next section applied. Without
+exclusions the total is 93.61 % of lines (3855 of 4118) and 91.02 % of branches (1409 of 1548).
+Every one of the 22 test plan cover points was hit.
 
 ======= =============== ======= =============== ======== =====================================
 Unit    Lines           Line %  Branches        Branch % Benches that build the unit
@@ -62,18 +64,20 @@ Unit    Lines           Line %  Branches        Branch % Benches that build the 
 acq     1204 of 1241    97.02   409 of 425      96.24    test-acq, test-ffe, test-top, test-e2e
 common  73 of 73        100.00  26 of 26        100.00   all except test-corr
 corr    447 of 449      99.55   129 of 135      95.56    test-corr, test-top, test-e2e
-csr     538 of 565      95.22   241 of 269      89.59    test-top, test-e2e
+csr     541 of 565      95.75   244 of 269      90.71    test-top, test-e2e
 fe      122 of 122      100.00  50 of 50        100.00   test-top, test-e2e
 ffe     407 of 414      98.31   132 of 138      95.65    test-ffe, test-top, test-e2e
 fft     224 of 224      100.00  77 of 77        100.00   test-fft, test-acq, test-top, test-e2e
 loop    562 of 563      99.82   201 of 204      98.53    test-loop, test-ffe, test-top, test-e2e
 time    272 of 274      99.27   141 of 145      97.24    test-top, test-e2e
 top     3 of 3          100.00  0 of 0          100.00   test-top, test-e2e
-total   3852 of 3928    98.07   1406 of 1469    95.71
+total   3855 of 3928    98.14   1409 of 1469    95.92
 ======= =============== ======= =============== ======== =====================================
 
 Two benches had failing tests in this run (``acq.strong_xcorr``, ``acq.strong_with_weak`` and
-``ffe.handover_rate``, all in the known issues). Their data is still merged.
+``ffe.handover_rate``, all in the known issues). Their data is still merged. The top-level bench of
+this run did not yet hold the event interrupt, event flush and data-bit level checks that were added
+to ``events``, ``firmware_restart`` and the data-bit tests afterwards.
 
 Exclusions
 ----------

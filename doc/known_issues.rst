@@ -92,9 +92,6 @@ Missed or unmeasured targets
        16,384 bits. Moving these into ROM and SRAM behind the wrappers is open.
    * - Layout (``make pnr``)
      - Not built or run. At this size the layout must run unit by unit or at reduced size.
-   * - Coverage cover points
-     - The cover points are listed with the failing tests above. Lines and branches reach 98.07% and
-       95.71% with the three listed exclusions, and 93.54% and 90.83% without them.
    * - CI time
      - The full CI run (lint, elaboration, tests, proofs, coverage and mutants) takes longer than the
        aim of half an hour on 2 cores.
