@@ -383,8 +383,9 @@ cycles later, not across a carry.
 
 The loop gains of the closed-loop tests are small values chosen to move the rates, not a tuned
 design, so the tests check that every NCO phase follows the updates bit-exactly but not that the
-channels hold lock. Tracking quality is measured by the loop unit bench. The tests start every
-channel in track mode, so acquire-mode dumps and the handover unit are not exercised by this bench.
+channels hold lock. Tracking quality is measured by the loop unit bench. Apart from
+handover_cmd_refusal, the tests start every channel in track mode, so acquire-mode dumps and the
+handover unit are left to the end-to-end bench.
 
 Unit and block benches
 ======================
