@@ -169,9 +169,9 @@ Weaknesses and untested paths
      - ``INT_STATUS.LOCK_LOST`` is never checked by a top-level or end-to-end test, because no test
        makes a channel lose lock.
    * - Loop status registers
-     - ``LOOP_CH_LOCK_SUM``, ``LOOP_CH_CN0_SUM``, ``LOOP_CH_PROMPT_I``, ``LOOP_CH_PROMPT_Q``,
-       ``LOOP_CH_CARRIER_STEP`` and ``LOOP_CH_CODE_STEP`` are printed by the end-to-end bench but
-       compared with nothing at the top level.
+     - ``LOOP_CH_LOCK_SUM`` and ``LOOP_CH_CN0_SUM`` are printed by the end-to-end bench but compared
+       with nothing at the top level, because the top-level bench has no model of the loop
+       arithmetic.
    * - Leak prediction after a long search
      - A long search measures every detected PRN again on a fresh capture before the
        cross-correlation check, but each PRN on its own capture, so the strong PRN's code phase can

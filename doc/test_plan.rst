@@ -230,7 +230,9 @@ Tests
        edge, and carry the generator's bit through the carrier phase polarity. Every dump length
        must give at least one whole dump. The bits are popped only when all eight wait, with
        ``LOOP_BIT_FIFO_CONFIG`` at 8, so ``INT_STATUS.BIT_LEVEL`` must be set before the pops and
-       clear after them and a W1C
+       clear after them and a W1C. With the stream then stopped, ``LOOP_CH_PROMPT_I`` and
+       ``LOOP_CH_PROMPT_Q`` must hold the sums of each channel's last dump, and
+       ``LOOP_CH_CARRIER_STEP`` and ``LOOP_CH_CODE_STEP`` the rates of its last update
      - data bits, invariant
 
 Cover points

@@ -1329,6 +1329,12 @@ package mrl_top_test_pkg;
       close_loops();
     endtask
 
+    task read_indexed(string name, int index, output bit [31:0] data);
+      bit error;
+      apb.read(regs.indexed(name, index), data, error);
+      if (error) fail($sformatf("read %s_%0d refused", name, index));
+    endtask
+
     task pop_bits(ref int channels[$], ref int signs[$], ref longint ends[$]);
       bit [31:0] word, low, high;
       forever begin
@@ -1423,7 +1429,33 @@ package mrl_top_test_pkg;
       write_reg("INT_STATUS", bit_level);
       read_reg("INT_STATUS", status);
       expect_equal("BIT_LEVEL after the pops and a W1C", status & bit_level, 0);
+
+      // Stop the stream and compare the loop status with the last dump and update of each channel
+      stream_on = 0;
+      wait_cycles(2000);
       keep_popped = 0;
+      for (int ch = 0; ch < CHANNELS; ch++) begin
+        int last_dump, last_update;
+        last_dump = -1;
+        last_update = -1;
+        foreach (popped[k]) if (popped[k].channel == ch) last_dump = k;
+        foreach (update_log[k]) if (int'(update_log[k].update.channel) == ch) last_update = k;
+        checks++;
+        if (last_dump < 0 || last_update < 0) begin
+          fail($sformatf("channel %0d has no dump or update", ch));
+          continue;
+        end
+        read_indexed("LOOP_CH_PROMPT_I", ch, status);
+        expect_equal($sformatf("LOOP_CH_PROMPT_I_%0d", ch), status, $unsigned(popped[last_dump].dump.ip));
+        read_indexed("LOOP_CH_PROMPT_Q", ch, status);
+        expect_equal($sformatf("LOOP_CH_PROMPT_Q_%0d", ch), status, $unsigned(popped[last_dump].dump.qp));
+        read_indexed("LOOP_CH_CARRIER_STEP", ch, status);
+        expect_equal($sformatf("LOOP_CH_CARRIER_STEP_%0d", ch), status,
+                     $unsigned(update_log[last_update].update.carrier_step));
+        read_indexed("LOOP_CH_CODE_STEP", ch, status);
+        expect_equal($sformatf("LOOP_CH_CODE_STEP_%0d", ch), status,
+                     $unsigned(update_log[last_update].update.code_step));
+      end
 
       // Check every dump against the bit edges of the truth and sum the expected bits
       foreach (popped[k]) begin
