@@ -247,7 +247,9 @@ Tests
        edge, and carry the generator's bit through the carrier phase polarity. Every dump length
        must give at least one whole dump. The bits are popped only when all eight wait, with
        ``LOOP_BIT_FIFO_CONFIG`` at 8, so ``INT_STATUS.BIT_LEVEL`` must be set before the pops and
-       clear after them and a W1C
+       clear after them and a W1C. With the stream then stopped, ``LOOP_CH_PROMPT_I`` and
+       ``LOOP_CH_PROMPT_Q`` must hold the sums of each channel's last dump, and
+       ``LOOP_CH_CARRIER_STEP`` and ``LOOP_CH_CODE_STEP`` the rates of its last update
      - data bits, invariant
 
 Cover points
@@ -401,8 +403,9 @@ way. ``EPOCH_NEXT``, ``PPS_NEXT`` and ``PPS_EDGE`` are read only far from a carr
 
 The loop gains of the closed-loop tests are small values chosen to move the rates, not a tuned
 design, so the tests check that every NCO phase follows the updates bit-exactly but not that the
-channels hold lock. Tracking quality is measured by the loop unit bench. The tests start every
-channel in track mode, so acquire-mode dumps and the handover unit are not exercised by this bench.
+channels hold lock. Tracking quality is measured by the loop unit bench. Apart from
+handover_cmd_refusal, the tests start every channel in track mode, so acquire-mode dumps and the
+handover unit are left to the end-to-end bench.
 
 Unit and block benches
 ======================
