@@ -41,6 +41,8 @@ rtl/acq/mrl_acq_peak.sv
 rtl/acq/mrl_acq_power.sv
 rtl/acq/mrl_acq_results.sv
 rtl/acq/mrl_acq_xcorr.sv
+rtl/acq/mrl_acq_capture.sv
+rtl/acq/mrl_acq_decide.sv
 rtl/acq/mrl_acq_ctrl.sv
 rtl/acq/mrl_acq.sv
 rtl/ffe/mrl_ffe_mult.sv

@@ -16,7 +16,9 @@ Modules
 Module                   Function
 ======================== ==================================================================
 ``mrl_acq``              Top level, the two ``mrl_fft`` engines, tag queues and drain control
-``mrl_acq_ctrl``         Capture and read lock, job issue, best cell, ratio test, phase 2
+``mrl_acq_ctrl``         Search sequencer: capture and read lock, job issue, phase 2, status
+``mrl_acq_capture``      Capture start index, long-integration captures and code drift
+``mrl_acq_decide``       Cell decisions: best cell, ratio test, table write, drain count
 ``mrl_acq_xcorr``        Cross-correlation check: strong PRNs, replica cells, demotion
 ``mrl_acq_feed``         Snapshot reads, carrier wipe and fold, code replica, forward input
 ``mrl_acq_code_gen``     G1 and G2 at 2.048 Msps

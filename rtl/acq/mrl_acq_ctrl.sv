@@ -53,19 +53,7 @@ module mrl_acq_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Lead of the capture start over the current sample
-  localparam int SNAP_LEAD = 16;
   localparam int REFINE_CELLS = 4;
-  localparam int DRAIN_CYCLES = 32;
-
-  // Long integration: captures 11 ms apart
-  localparam int CAPTURE_SPACING_MS = 11;
-  localparam sample_index_t CAPTURE_SPACING = sample_index_t'(CAPTURE_SPACING_MS * SAMPLES_PER_MS);
-
-  // Code drift in 2.048 Msps samples is F * ms * 170 / 2^35, within 0.2 % of the carrier-aided
-  // code Doppler (carrier Doppler over 1540).
-  localparam int DRIFT_PER_CAPTURE = CAPTURE_SPACING_MS * 170;
-  localparam int DRIFT_SHIFT = 35;
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -89,123 +77,85 @@ module mrl_acq_ctrl
     S_FINISH
   } state_e;
 
-  typedef enum logic [2:0] {
-    D_IDLE,
-    D_COMPARE,
-    D_UPDATE,
-    D_RATIO,
-    D_RATIO_WAIT,
-    D_WRITE
-  } decide_e;
-
-  typedef struct packed {
-    logic [ACQ_INDEX_W-1:0]   index;
-    logic signed [FREQ_W-1:0] frequency;
-    logic [BIN_W-1:0]         bin;
-    logic [POWER_W-1:0]       peak;
-    logic [POWER_W-1:0]       second;
-    logic [POWER_W-1:0]       peak_before;
-    logic [POWER_W-1:0]       peak_after;
-    logic [EXPONENT_W-1:0]    exponent;
-    sample_index_t            start;
-  } candidate_t;
-
-  state_e                              state_r;
-  logic          [      PRN_COUNT-1:0] prn_mask_r;
-  coherent_e                           coherent_r;
-  logic          [        RATIO_W-1:0] ratio_r;
-  logic                                refine_enable_r;
-  logic                                xcorr_enable_r;
-  logic          [        GUARD_W-1:0] guard_r;
-  logic          [       MARGIN_W-1:0] margin_r;
-  logic          [      PRN_COUNT-1:0] refined_r;
+  state_e                          state_r;
+  logic          [  PRN_COUNT-1:0] prn_mask_r;
+  coherent_e                       coherent_r;
+  logic          [    RATIO_W-1:0] ratio_r;
+  logic                            refine_enable_r;
+  logic                            xcorr_enable_r;
+  logic          [    GUARD_W-1:0] guard_r;
+  logic          [   MARGIN_W-1:0] margin_r;
+  logic          [  PRN_COUNT-1:0] refined_r;
 
   // Cross-correlation check
-  logic                                ctrl_job_valid;
-  acq_tag_t                            ctrl_job;
-  logic                                ctrl_job_fire;
-  logic                                xcorr_start;
-  logic                                start_accepted;
-  logic                                in_xcorr_r;
-  logic                                xcorr_done;
-  logic                                xcorr_busy;
-  logic                                xcorr_job_valid;
-  acq_tag_t                            xcorr_job;
-  logic          [          PRN_W-1:0] xcorr_issue_prn;
-  logic          [          PRN_W-1:0] xcorr_peek_prn;
-  logic                                xcorr_write;
-  logic          [          PRN_W-1:0] xcorr_write_prn;
-  acq_result_t                         xcorr_write_entry;
-  logic                                ctrl_write_r;
-  logic          [          PRN_W-1:0] ctrl_write_prn_r;
-  acq_result_t                         ctrl_write_entry_r;
-  logic          [     BIN_HALF_W-1:0] half_r;
-  logic          [       NONCOH_W-1:0] last_block_r;
-  logic          [                3:0] per_capture_r;
-  logic          [                3:0] capture_blocks_r;
+  logic                            ctrl_job_valid;
+  acq_tag_t                        ctrl_job;
+  logic                            ctrl_job_fire;
+  logic                            xcorr_start;
+  logic                            start_accepted;
+  logic                            in_xcorr_r;
+  logic                            xcorr_done;
+  logic                            xcorr_busy;
+  logic                            xcorr_job_valid;
+  acq_tag_t                        xcorr_job;
+  logic          [      PRN_W-1:0] xcorr_issue_prn;
+  logic          [      PRN_W-1:0] xcorr_peek_prn;
+  logic                            xcorr_write;
+  logic          [      PRN_W-1:0] xcorr_write_prn;
+  acq_result_t                     xcorr_write_entry;
+  logic          [ BIN_HALF_W-1:0] half_r;
+  logic          [   NONCOH_W-1:0] last_block_r;
+  logic          [            3:0] per_capture_r;
+  logic          [            3:0] capture_blocks_r;
 
   // Long integration over captures a whole number of ms apart
-  logic                                long_r;
-  logic                                capture_ready_r;
-  logic                                capture_end;
-  logic          [       NONCOH_W-1:0] capture_r;
-  sample_index_t                       cell_start_r;
-  sample_index_t                       capture_start_r;
-  logic          [               17:0] elapsed_r;
-  logic signed   [               49:0] drift_product;
-  logic          [    ACQ_INDEX_W-1:0] drift_r;
-  state_e                              return_r;
-  state_e                              after_release_r;
-  logic          [         FREQ_W-1:0] step_r;
-  logic          [         FREQ_W-1:0] refine_step_r;
-  logic          [       SUBBIN_W-1:0] sub_count_r;
-  logic          [         FREQ_W-1:0] sub_step_r;
-  logic          [         FREQ_W-1:0] sub_offset_r;
-  logic          [       SUBBIN_W-1:0] sub_r;
-  logic                                last_sub;
-  subbin_plan_t                        plan;
-  logic signed   [         FREQ_W-1:0] first_freq_r;
-  logic          [     BIN_HALF_W-1:0] setup_count_r;
-  logic                                abort_r;
-  logic                                aborted_r;
-  logic                                capture_error_r;
-  logic                                saturated_r;
-  sample_index_t                       start_index_r;
+  logic                            long_r;
+  logic                            capture_ready_r;
+  logic                            capture_end;
+  logic          [ACQ_INDEX_W-1:0] drift_r;
+  state_e                          return_r;
+  state_e                          after_release_r;
+  logic          [     FREQ_W-1:0] step_r;
+  logic          [     FREQ_W-1:0] refine_step_r;
+  logic          [   SUBBIN_W-1:0] sub_count_r;
+  logic          [     FREQ_W-1:0] sub_step_r;
+  logic          [     FREQ_W-1:0] sub_offset_r;
+  logic          [   SUBBIN_W-1:0] sub_r;
+  logic                            last_sub;
+  subbin_plan_t                    plan;
+  logic signed   [     FREQ_W-1:0] first_freq_r;
+  logic          [ BIN_HALF_W-1:0] setup_count_r;
+  logic                            abort_r;
+  logic                            aborted_r;
+  logic                            capture_error_r;
+  logic                            saturated_r;
 
   // Job iterator
-  logic          [          PRN_W-1:0] prn_r;
-  logic          [          BIN_W-1:0] bin_r;
-  logic          [       NONCOH_W-1:0] block_r;
-  logic signed   [         FREQ_W-1:0] freq_r;
-  logic                                code_next_r;
-  logic          [      PRN_COUNT-1:0] detected_r;
-  logic          [            PRN_W:0] detected_count_r;
-  logic                                last_block;
-  logic                                last_bin;
-  logic                                job_fire;
-  logic                                next_found;
-  logic          [          PRN_W-1:0] next_prn;
-  logic          [      PRN_COUNT-1:0] walk_mask;
-  logic signed   [         FREQ_W-1:0] refine_freq;
-  logic          [         CELL_W-1:0] outstanding_r;
-  logic          [                5:0] drain_count_r;
-  logic                                drained;
+  logic          [      PRN_W-1:0] prn_r;
+  logic          [      BIN_W-1:0] bin_r;
+  logic          [   NONCOH_W-1:0] block_r;
+  logic signed   [     FREQ_W-1:0] freq_r;
+  logic                            code_next_r;
+  logic          [  PRN_COUNT-1:0] detected_r;
+  logic          [        PRN_W:0] detected_count_r;
+  logic                            last_block;
+  logic                            last_bin;
+  logic                            job_fire;
+  logic                            next_found;
+  logic          [      PRN_W-1:0] next_prn;
+  logic          [  PRN_COUNT-1:0] walk_mask;
+  logic signed   [     FREQ_W-1:0] refine_freq;
+  logic                            drained;
 
-  // Decisions
-  decide_e                             decide_r;
-  // The cell fields travel in cell_r, so only the control bits of the tag are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  acq_tag_t                            cell_tag_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  candidate_t                          cell_r;
-  candidate_t                          best_r;
-  logic                                better_r;
-  logic                                cell_pending_r;
-  logic          [POWER_W+RATIO_W+1:0] threshold;
-  logic          [                1:0] ratio_wait_r;
-  logic                                detected;
-  logic                                cell_retired;
-  logic          [          PRN_W-1:0] next_prn_detected;
+  logic          [      PRN_W-1:0] next_prn_detected;
+  logic                            cell_issued;
+  logic signed   [     FREQ_W-1:0] drift_frequency;
+  sample_index_t                   cell_start;
+  logic                            decide_write;
+  logic          [      PRN_W-1:0] decide_write_prn;
+  acq_result_t                     decide_write_entry;
+  logic          [      PRN_W-1:0] decide_peek_prn;
+
 
   // Blocks per cell, limited to one capture
   function automatic logic [3:0] block_limit(coherent_e coherent);
@@ -226,21 +176,6 @@ module mrl_acq_ctrl
     endcase
   endfunction
 
-  // Compare two powers on a common exponent
-  function automatic logic stronger(logic [POWER_W-1:0] a, logic [EXPONENT_W-1:0] a_exponent,
-                                    logic [POWER_W-1:0] b, logic [EXPONENT_W-1:0] b_exponent);
-    logic [2*POWER_W-1:0] wide_a;
-    logic [2*POWER_W-1:0] wide_b;
-    wide_a = (2 * POWER_W)'(a);
-    wide_b = (2 * POWER_W)'(b);
-    if (a_exponent >= b_exponent) begin
-      wide_a = wide_a << (a_exponent - b_exponent);
-    end else begin
-      wide_b = wide_b << (b_exponent - a_exponent);
-    end
-    return wide_a > wide_b;
-  endfunction
-
   // Lowest PRN after prn_r in the walk mask, or from PRN 1 when the search begins
   assign walk_mask = state_r == S_REFINE || state_r == S_REMEASURE ? detected_r : prn_mask_r;
 
@@ -257,7 +192,6 @@ module mrl_acq_ctrl
 
   // Search state
   assign last_block = block_r == last_block_r;
-  assign capture_end = long_r && (last_block || capture_blocks_r == per_capture_r - 4'd1);
   assign plan = subbin_plan(i_cfg.coherent, i_cfg.doppler_step);
   assign last_sub = sub_r == sub_count_r - SUBBIN_W'(1);
   assign last_bin = state_r == S_REMEASURE ? 1'b1 : state_r == S_REFINE ? bin_r == BIN_W'(REFINE_CELLS - 1)
@@ -601,18 +535,6 @@ module mrl_acq_ctrl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_snap_start_index <= '0;
-    end else if (state_r == S_CAPTURE && i_bb_valid && !i_snap_busy) begin
-      o_snap_start_index <= i_bb_index + sample_index_t'(SNAP_LEAD);
-      start_index_r <= i_bb_index + sample_index_t'(SNAP_LEAD);
-    end else if (state_r == S_LONG_CAPTURE && i_bb_valid && !i_snap_busy) begin
-      o_snap_start_index <= capture_r == '0 ? i_bb_index + sample_index_t'(SNAP_LEAD)
-          : capture_start_r + CAPTURE_SPACING;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
       o_snap_read_lock <= 1'b0;
     end else begin
       o_snap_read_lock <= long_r ? capture_ready_r || state_r inside {S_LONG_LOCK, S_LONG_RELEASE}
@@ -620,237 +542,72 @@ module mrl_acq_ctrl
     end
   end
 
-  // Long integration: capture, block and drift bookkeeping
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (start_accepted)) begin
-      capture_ready_r <= 1'b0;
-      capture_r <= '0;
-      capture_blocks_r <= '0;
-      elapsed_r <= '0;
-    end else if (state_r == S_LONG_WAIT && i_snap_refused) begin
-      capture_r <= '0;
-      elapsed_r <= '0;
-    end else if (state_r == S_LONG_LOCK && i_snap_read_granted && !abort_r) begin
-      capture_ready_r  <= 1'b1;
-      capture_blocks_r <= '0;
-    end else if (ctrl_job_fire && !code_next_r && long_r) begin
-      capture_blocks_r <= capture_blocks_r + 4'd1;
-      if (capture_end) begin
-        capture_ready_r <= 1'b0;
-        capture_blocks_r <= '0;
-        capture_r <= last_block ? '0 : capture_r + NONCOH_W'(1);
-        elapsed_r <= last_block ? '0 : elapsed_r + 18'(DRIFT_PER_CAPTURE);
-      end
-    end else if (abort_r) begin
-      capture_ready_r <= 1'b0;
-    end
-  end
+  // Capture scheduling and long integration
+  assign cell_issued = ctrl_job_fire && !code_next_r && last_block;
+  assign drift_frequency = return_r == S_REFINE ? refine_freq
+      : return_r == S_REMEASURE ? i_issue_frequency : freq_r;
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == S_LONG_CAPTURE && i_bb_valid && !i_snap_busy && !abort_r) begin
-      if (capture_r == '0) begin
-        capture_start_r <= i_bb_index + sample_index_t'(SNAP_LEAD);
-        cell_start_r <= i_bb_index + sample_index_t'(SNAP_LEAD);
-      end else begin
-        capture_start_r <= capture_start_r + CAPTURE_SPACING;
-      end
-    end
-  end
-
-  mrl_acq_mul #(
-      .A_W(FREQ_W),
-      .B_W(18)
-  ) u_drift (
-      .i_clk(i_clk),
-      .i_a      (return_r == S_REFINE ? refine_freq : return_r == S_REMEASURE ? i_issue_frequency
-          : freq_r),
-      .i_b(elapsed_r),
-      .o_product(drift_product)
+  mrl_acq_capture u_capture (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_start            (start_accepted),
+      .i_abort            (abort_r),
+      .i_long             (long_r),
+      .i_per_capture      (per_capture_r),
+      .i_bb_valid         (i_bb_valid),
+      .i_bb_index         (i_bb_index),
+      .i_snap_busy        (i_snap_busy),
+      .i_snap_refused     (i_snap_refused),
+      .i_snap_read_granted(i_snap_read_granted),
+      .i_in_capture       (state_r == S_CAPTURE),
+      .i_in_long_capture  (state_r == S_LONG_CAPTURE),
+      .i_in_long_wait     (state_r == S_LONG_WAIT),
+      .i_in_long_lock     (state_r == S_LONG_LOCK),
+      .i_block_issued     (ctrl_job_fire && !code_next_r),
+      .i_last_block       (last_block),
+      .i_drift_frequency  (drift_frequency),
+      .o_snap_start_index (o_snap_start_index),
+      .o_cell_start       (cell_start),
+      .o_capture_ready    (capture_ready_r),
+      .o_capture_end      (capture_end),
+      .o_capture_blocks   (capture_blocks_r),
+      .o_drift            (drift_r)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == S_LONG_LOCK) begin
-      drift_r <= ACQ_INDEX_W'((drift_product + (50'sd1 <<< (DRIFT_SHIFT - 1))) >>> DRIFT_SHIFT);
-    end
-  end
-
-  // Count cells from issue to decision
-  assign cell_retired = decide_r == D_UPDATE && !(cell_tag_r.last_cell) || decide_r == D_WRITE;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      outstanding_r <= '0;
-    end else begin
-      outstanding_r <= outstanding_r + CELL_W'(ctrl_job_fire && !code_next_r && last_block)
-          - CELL_W'(cell_retired);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      drain_count_r <= '0;
-    end else if (!i_pipeline_idle || outstanding_r != '0 || decide_r != D_IDLE) begin
-      drain_count_r <= '0;
-    end else if (!drained) begin
-      drain_count_r <= drain_count_r + 6'd1;
-    end
-  end
-
-  assign drained = drain_count_r == 6'(DRAIN_CYCLES);
-
-  // Take each finished cell
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cell_pending_r <= 1'b0;
-    end else if (i_cell_valid && !i_cell_tag.replica) begin
-      cell_pending_r <= 1'b1;
-    end else if (decide_r == D_IDLE) begin
-      cell_pending_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_cell_valid && !i_cell_tag.replica) begin
-      cell_tag_r <= i_cell_tag;
-      cell_r.index <= i_peak_index;
-      cell_r.frequency <= i_cell_tag.frequency;
-      cell_r.bin <= i_cell_tag.bin;
-      cell_r.peak <= i_peak;
-      cell_r.second <= i_second;
-      cell_r.peak_before <= i_before;
-      cell_r.peak_after <= i_after;
-      cell_r.exponent <= i_exponent;
-      cell_r.start <= long_r ? cell_start_r : start_index_r;
-    end
-  end
-
-  assign o_decide_peek_prn = state_r == S_XCORR ? xcorr_peek_prn : cell_tag_r.prn;
-
-  // Threshold product, two stages
-  mrl_acq_mul #(
-      .A_W(POWER_W + 1),
-      .B_W(RATIO_W + 1)
-  ) u_threshold (
-      .i_clk    (i_clk),
-      .i_a      ({1'b0, best_r.second}),
-      .i_b      ({1'b0, ratio_r}),
-      .o_product(threshold)
+  // Cell decisions
+  mrl_acq_decide u_decide (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (start_accepted),
+      .i_ratio         (ratio_r),
+      .i_xcorr_enable  (xcorr_enable_r),
+      .i_cell_start    (cell_start),
+      .i_cell_issued   (cell_issued),
+      .i_pipeline_idle (i_pipeline_idle),
+      .i_cell_valid    (i_cell_valid),
+      .i_cell_tag      (i_cell_tag),
+      .i_peak_index    (i_peak_index),
+      .i_peak          (i_peak),
+      .i_second        (i_second),
+      .i_before        (i_before),
+      .i_after         (i_after),
+      .i_exponent      (i_exponent),
+      .o_detected      (detected_r),
+      .o_detected_count(detected_count_r),
+      .o_refined       (refined_r),
+      .o_drained       (drained),
+      .o_clear         (o_clear),
+      .o_write         (decide_write),
+      .o_write_prn     (decide_write_prn),
+      .o_write_entry   (decide_write_entry),
+      .o_peek_prn      (decide_peek_prn),
+      .i_peek          (i_decide_peek)
   );
 
-  assign detected = best_r.peak != '0
-      && (POWER_W + RATIO_W + 2)'({best_r.peak, RATIO_FRAC_W'(0)}) >= threshold;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      decide_r <= D_IDLE;
-      detected_r <= '0;
-      detected_count_r <= '0;
-      ctrl_write_r <= 1'b0;
-      o_clear <= 1'b0;
-    end else begin
-      ctrl_write_r <= 1'b0;
-      o_clear <= start_accepted;
-      if (start_accepted) begin
-        detected_r <= '0;
-        detected_count_r <= '0;
-      end
-      case (decide_r)
-        D_IDLE: begin
-          if (cell_pending_r) begin
-            decide_r <= D_COMPARE;
-          end
-        end
-
-        // The first cell of a PRN starts from its phase 1 result in phase 2
-        D_COMPARE: begin
-          if (!cell_tag_r.refine && cell_tag_r.first_cell) begin
-            better_r <= 1'b1;
-          end else if (cell_tag_r.refine && cell_tag_r.first_cell) begin
-            better_r <=
-                stronger(cell_r.peak, cell_r.exponent, i_decide_peek.peak, i_decide_peek.exponent);
-          end else begin
-            better_r <= stronger(cell_r.peak, cell_r.exponent, best_r.peak, best_r.exponent);
-          end
-          if (cell_tag_r.refine && cell_tag_r.first_cell) begin
-            best_r.index <= i_decide_peek.code_phase;
-            best_r.frequency <= i_decide_peek.frequency;
-            best_r.bin <= i_decide_peek.bin;
-            best_r.peak <= i_decide_peek.peak;
-            best_r.second <= i_decide_peek.second_peak;
-            best_r.peak_before <= i_decide_peek.peak_before;
-            best_r.peak_after <= i_decide_peek.peak_after;
-            best_r.exponent <= i_decide_peek.exponent;
-            best_r.start <= i_decide_peek.snap_start_index;
-          end
-          decide_r <= D_UPDATE;
-        end
-
-        D_UPDATE: begin
-          if (better_r) begin
-            best_r <= cell_r;
-            if (cell_tag_r.refine) begin
-              best_r.bin <= best_r.bin;
-            end
-          end
-          decide_r <= cell_tag_r.last_cell ? D_RATIO : D_IDLE;
-          ratio_wait_r <= '0;
-        end
-
-        D_RATIO: begin
-          ratio_wait_r <= ratio_wait_r + 2'd1;
-          if (ratio_wait_r == 2'd2) begin
-            decide_r <= D_WRITE;
-          end
-        end
-
-        D_WRITE: begin
-          ctrl_write_r <= 1'b1;
-          if (!cell_tag_r.refine && !cell_tag_r.remeasure && detected) begin
-            detected_r[cell_tag_r.prn] <= 1'b1;
-            detected_count_r <= detected_count_r + (PRN_W + 1)'(1);
-          end
-          decide_r <= D_IDLE;
-        end
-
-        default: decide_r <= D_IDLE;
-      endcase
-    end
-  end
-
-  // Entry for the table
-  always_ff @(posedge i_clk) begin
-    if (decide_r == D_WRITE) begin
-      ctrl_write_prn_r <= cell_tag_r.prn;
-      ctrl_write_entry_r.valid <= 1'b1;
-      ctrl_write_entry_r.detected <= cell_tag_r.refine || cell_tag_r.remeasure ?
-          i_decide_peek.detected : detected;
-      ctrl_write_entry_r.refined <= cell_tag_r.remeasure ? i_decide_peek.refined
-          : cell_tag_r.refine && !xcorr_enable_r;
-      ctrl_write_entry_r.xcorr <= 1'b0;
-      ctrl_write_entry_r.code_phase <= best_r.index;
-      ctrl_write_entry_r.frequency <= best_r.frequency;
-      ctrl_write_entry_r.bin <= cell_tag_r.remeasure ? i_decide_peek.bin : best_r.bin;
-      ctrl_write_entry_r.peak <= best_r.peak;
-      ctrl_write_entry_r.second_peak <= best_r.second;
-      ctrl_write_entry_r.peak_before <= best_r.peak_before;
-      ctrl_write_entry_r.peak_after <= best_r.peak_after;
-      ctrl_write_entry_r.exponent <= best_r.exponent;
-      ctrl_write_entry_r.snap_start_index <= best_r.start;
-    end
-  end
-
-  assign o_write = state_r == S_XCORR ? xcorr_write : ctrl_write_r;
-  assign o_write_prn = state_r == S_XCORR ? xcorr_write_prn : ctrl_write_prn_r;
-  assign o_write_entry = state_r == S_XCORR ? xcorr_write_entry : ctrl_write_entry_r;
-
-  // PRNs whose phase 2 finished, marked refined after the check
-  always_ff @(posedge i_clk) begin
-    if (start_accepted) begin
-      refined_r <= '0;
-    end else if (decide_r == D_WRITE && cell_tag_r.refine) begin
-      refined_r[cell_tag_r.prn] <= 1'b1;
-    end
-  end
+  assign o_decide_peek_prn = state_r == S_XCORR ? xcorr_peek_prn : decide_peek_prn;
+  assign o_write = state_r == S_XCORR ? xcorr_write : decide_write;
+  assign o_write_prn = state_r == S_XCORR ? xcorr_write_prn : decide_write_prn;
+  assign o_write_entry = state_r == S_XCORR ? xcorr_write_entry : decide_write_entry;
 
   // Start the check in the first cycle of S_XCORR
   always_ff @(posedge i_clk) begin
@@ -988,16 +745,6 @@ module mrl_acq_ctrl
   a_cell_after_own_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       job_fire && !o_job.code |-> code_issued_r && code_prn_r == o_job.prn);
-
-  a_one_cell_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cell_valid |-> !cell_pending_r);
-
-  a_cell_taken_at_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide_r == D_IDLE && cell_pending_r |=> !cell_pending_r && decide_r == D_COMPARE);
-
-  a_outstanding_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cell_retired |-> outstanding_r != '0);
 `endif
 
 endmodule
