@@ -566,6 +566,8 @@ Where two requests meet on one register or resource, the outcome is as follows.
   unless it is IDLE, which replaces the first.
 * A firmware command and a loop update to one channel: both are applied at their own samples. An
   update with a stale tag is dropped by the channel.
+* A write of an acquisition result entry and a read of the same entry in one cycle (result window
+  or handover): the write comes first, and the read returns the new entry one cycle later.
 
 .. include:: interface/fe.rst
 

@@ -33,13 +33,29 @@ Port                      Dir   Type or width    Description
 ``o_snap_rd_addr``        out   12               Snapshot word address
 ``i_snap_rd_data``        in    64               Word read in the previous cycle
 ``i_result_prn``          in    5                PRN index (PRN minus one) of the register read port
-``o_result``              out   ``acq_result_t`` Entry of ``i_result_prn``, one cycle later
+``o_result``              out   ``acq_result_t`` Entry of ``i_result_prn`` in the previous cycle
 ``i_ffe_result_prn``      in    5                PRN index of the handover read port
-``o_ffe_result``          out   ``acq_result_t`` Entry of ``i_ffe_result_prn``, one cycle later
+``o_ffe_result``          out   ``acq_result_t`` Entry of ``i_ffe_result_prn``, see the result table reads
 ========================= ===== ================ ====================================================
 
 The types are defined in ``mrl_acq_pkg``. The register fields that drive ``i_cfg`` and show
 ``o_status`` and the result entries are given in the acquisition register section.
+
+Result table reads
+------------------
+
+The result table is held in a dual-port SRAM with one write port and one read port. The register
+port and the handover port each keep a copy of the entry they show, so the RAM is read only when
+``i_result_prn`` or ``i_ffe_result_prn`` changes. ``o_result`` in cycle c + 1 is the entry of
+``i_result_prn`` as it stands after every write up to and including cycle c, and the same holds for
+``o_ffe_result``. This latency of one cycle holds during a search too, because a change of either
+PRN takes the RAM read port before the search does. The handover port waits a second cycle only
+when ``i_result_prn`` moves to a different PRN in the same cycle. In ``mrl_top`` both PRNs are set
+by register writes, so they never change in the same cycle.
+
+When a write of an entry and a read of the same entry meet in one cycle, the write comes first and
+the read returns the new entry. An entry that has not been written since the last start reads as
+all zeros.
 
 Search sequence
 ---------------

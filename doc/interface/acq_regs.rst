@@ -113,8 +113,10 @@ Result window
 -------------
 
 ``ACQ_RESULT_PRN`` (bits 4:0) selects the entry of PRN ``ACQ_RESULT_PRN + 1`` and drives
-``i_result_prn``. ``o_result`` follows the selection one cycle later, so the register block must
-register the selection at least one cycle before it returns a result word. The high word of the
+``i_result_prn``. ``o_result`` follows the selection with a fixed latency of one cycle, also while a
+search runs, so the register block must register the selection at least one cycle before it
+returns a result word. A result word read in cycle c shows every write to the entry up to cycle
+c − 1. The high word of the
 start index is latched when the low word is read.
 
 ACQ_RESULT_FLAGS:

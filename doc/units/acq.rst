@@ -27,7 +27,7 @@ Module                   Function
 ``mrl_acq_reorder``      Reorder ping-pong buffer and the inverse pre-shift
 ``mrl_acq_power``        Power, exponent alignment, accumulator and neighbour reads
 ``mrl_acq_peak``         Six-entry sorted list for the peak and the second peak
-``mrl_acq_results``      Result table with two registered read ports
+``mrl_acq_results``      Result table in one dual-port SRAM, shared by four read ports
 ``mrl_acq_tag_fifo``     Tag queue beside each engine
 ``mrl_acq_mul``          Signed multiplier split over two register stages
 ======================== ==================================================================
@@ -93,6 +93,30 @@ cycles and are decided by a small state machine: a strict comparison of exponent
 two-stage product for the ratio test, and one table write per PRN and phase. The sequencer counts
 cells from issue to decision, and a phase ends when that count is zero and the engines have
 drained (the engines are flushed only between transforms).
+
+Result table
+------------
+
+The 32 entries of 251 bits are placed in one ``mrl_ram_2p`` (32 × 251, eight 2P 64 × 32 macros in
+synthesis) with a 32-bit valid vector in flops beside it. Writes use the write port and never wait.
+The single read port serves four users, each of which keeps the entry it shows and reads the RAM
+only when its PRN changes. When two users need the RAM in one cycle, the higher one in this table
+reads first.
+
+=========== ===================================================================================
+User        What it keeps
+=========== ===================================================================================
+register    the entry on ``o_result``
+handover    the entry on ``o_ffe_result``, sharing a register read of the same PRN
+peek        the entry named by the decision stage or the cross-correlation check
+issue       the frequency of the PRN being issued in phase 2, the new measurement and the check
+=========== ===================================================================================
+
+Each user also takes every write to its PRN directly from the write port, so it never shows stale
+data and the RAM is never asked to read the word it writes in the same cycle. The check scans the
+table one PRN a cycle through the peek user and holds its scan in a cycle when ``o_peek_ready`` is
+low. The decision stage waits for ``o_peek_fresh``, and a job that needs the issue frequency waits
+for ``o_issue_ready``. A lost cycle therefore changes only the timing of a search, never its results.
 
 Assertions and proofs
 ---------------------

@@ -258,10 +258,10 @@ module acq_tb;
     for (int prn = 0; prn < PRN_COUNT; prn++) begin
       @(negedge clk);
       result_prn = PRN_W'(prn);
-      ffe_result_prn = PRN_W'(PRN_COUNT - 1 - prn);
+      ffe_result_prn = PRN_W'(prn);
       @(negedge clk);
       entries[prn] = result;
-      handover[PRN_COUNT-1-prn] = ffe_result;
+      handover[prn] = ffe_result;
     end
     foreach (handover[prn])
       if (handover[prn] !== entries[prn])

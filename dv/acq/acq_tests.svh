@@ -624,6 +624,40 @@
     end_test();
   endtask
 
+  // Register and handover ports moved to different PRNs in one cycle
+  task automatic test_result_ports(int seed);
+    acq_cfg_t c;
+    acq_model model;
+    acq_result_t seen[PRN_COUNT];
+    longint cycles;
+    int late;
+    begin_test("result_ports");
+    scene = new(64'(seed) * 64'd1000 + 64'd29);
+    void'(scene.add(5, 48.0, 700.0, 250.5));
+    void'(scene.add(11, 46.0, -1500.0, 610.2));
+    c = base_cfg();
+    c.prn_mask = (32'd1 << 4) | (32'd1 << 10) | (32'd1 << 20);
+    c.bin_half_count = 6'd2;
+    c.refine_enable = 1'b1;
+    exact_search(c, model, seen, cycles);
+
+    // The register port answers after one cycle and the handover port after at most two
+    late = 0;
+    for (int prn = 0; prn < PRN_COUNT; prn++) begin
+      @(negedge clk);
+      result_prn = PRN_W'(prn);
+      ffe_result_prn = PRN_W'(PRN_COUNT - 1 - prn);
+      @(negedge clk);
+      if (result !== seen[prn]) log.error($sformatf("register port wrong one cycle after PRN %0d", prn + 1));
+      if (ffe_result !== seen[PRN_COUNT-1-prn]) late++;
+      @(negedge clk);
+      if (ffe_result !== seen[PRN_COUNT-1-prn])
+        log.error($sformatf("handover port wrong two cycles after PRN %0d", PRN_COUNT - prn));
+    end
+    $display("acq: result_ports: %0d of %0d handover reads took the second cycle", late, PRN_COUNT);
+    end_test();
+  endtask
+
   task automatic run_test(string name, int seed);
     case (name)
       "exact_basic": test_exact_basic(seed);
@@ -649,6 +683,7 @@
       "long_integration": test_long_integration(seed, 1'b0);
       "long_refine": test_long_integration(seed, 1'b1);
       "directed": test_directed(seed);
+      "result_ports": test_result_ports(seed);
       default: begin
         test_name = name;
         $display("FAIL acq.%s: unknown test", name);

@@ -100,6 +100,9 @@ module mrl_acq
   acq_result_t                   table_write_entry;
   logic        [      PRN_W-1:0] issue_peek_prn;
   logic signed [     FREQ_W-1:0] issue_frequency;
+  logic                          issue_ready;
+  logic                          peek_ready;
+  logic                          peek_fresh;
   logic        [      PRN_W-1:0] decide_peek_prn;
   acq_result_t                   decide_peek;
 
@@ -142,7 +145,10 @@ module mrl_acq
       .o_write_entry      (table_write_entry),
       .o_issue_peek_prn   (issue_peek_prn),
       .i_issue_frequency  (issue_frequency),
+      .i_issue_ready      (issue_ready),
       .o_decide_peek_prn  (decide_peek_prn),
+      .i_peek_ready       (peek_ready),
+      .i_peek_fresh       (peek_fresh),
       .i_decide_peek      (decide_peek)
   );
 
@@ -307,20 +313,23 @@ module mrl_acq
       && inverse_points_r == '0 && forward_tags_empty && inverse_tags_empty;
 
   mrl_acq_results u_results (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_clear         (table_clear),
-      .i_write         (table_write),
-      .i_write_prn     (table_write_prn),
-      .i_write_entry   (table_write_entry),
-      .i_peek_prn      (issue_peek_prn),
-      .o_peek_frequency(issue_frequency),
-      .i_peek2_prn     (decide_peek_prn),
-      .o_peek2         (decide_peek),
-      .i_read_prn      (i_result_prn),
-      .o_read          (o_result),
-      .i_ffe_read_prn  (i_ffe_result_prn),
-      .o_ffe_read      (o_ffe_result)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (table_clear),
+      .i_write          (table_write),
+      .i_write_prn      (table_write_prn),
+      .i_write_entry    (table_write_entry),
+      .i_issue_prn      (issue_peek_prn),
+      .o_issue_frequency(issue_frequency),
+      .o_issue_ready    (issue_ready),
+      .i_peek_prn       (decide_peek_prn),
+      .o_peek_ready     (peek_ready),
+      .o_peek           (decide_peek),
+      .o_peek_fresh     (peek_fresh),
+      .i_read_prn       (i_result_prn),
+      .o_read           (o_result),
+      .i_ffe_read_prn   (i_ffe_result_prn),
+      .o_ffe_read       (o_ffe_result)
   );
 
 `ifndef SYNTHESIS

@@ -46,7 +46,10 @@ module mrl_acq_ctrl
     output acq_result_t                     o_write_entry,
     output logic          [      PRN_W-1:0] o_issue_peek_prn,
     input  logic signed   [     FREQ_W-1:0] i_issue_frequency,
+    input  logic                            i_issue_ready,
     output logic          [      PRN_W-1:0] o_decide_peek_prn,
+    input  logic                            i_peek_ready,
+    input  logic                            i_peek_fresh,
     // Only the fields of the kept result are read from the entry
     /* verilator lint_off UNUSEDSIGNAL */
     input  acq_result_t                     i_decide_peek
@@ -98,6 +101,7 @@ module mrl_acq_ctrl
   logic                            xcorr_busy;
   logic                            xcorr_job_valid;
   acq_tag_t                        xcorr_job;
+  logic                            xcorr_job_ready;
   logic          [      PRN_W-1:0] xcorr_issue_prn;
   logic          [      PRN_W-1:0] xcorr_peek_prn;
   logic                            xcorr_write;
@@ -212,7 +216,8 @@ module mrl_acq_ctrl
 
   assign ctrl_job_valid = (state_r == S_SEARCH || state_r == S_REFINE || state_r == S_REMEASURE)
       && !abort_r
-      && (!long_r || code_next_r || capture_ready_r);
+      && (!long_r || code_next_r || capture_ready_r)
+      && (i_issue_ready || code_next_r || state_r == S_SEARCH);
 
   always_comb begin
     ctrl_job = '0;
@@ -231,7 +236,10 @@ module mrl_acq_ctrl
     ctrl_job.last_cell = last_bin;
   end
 
-  assign o_job_valid = state_r == S_XCORR ? xcorr_job_valid : ctrl_job_valid;
+  // Hold a replica job until the table has the frequency of its PRN
+  assign xcorr_job_ready = i_job_ready && (i_issue_ready || xcorr_job.code);
+  assign o_job_valid = state_r == S_XCORR ? xcorr_job_valid && (i_issue_ready || xcorr_job.code)
+      : ctrl_job_valid;
   assign o_job = state_r == S_XCORR ? xcorr_job : ctrl_job;
 
   always_ff @(posedge i_clk) begin
@@ -601,6 +609,7 @@ module mrl_acq_ctrl
       .o_write_prn     (decide_write_prn),
       .o_write_entry   (decide_write_entry),
       .o_peek_prn      (decide_peek_prn),
+      .i_peek_fresh    (i_peek_fresh),
       .i_peek          (i_decide_peek)
   );
 
@@ -633,7 +642,7 @@ module mrl_acq_ctrl
       .o_busy           (xcorr_busy),
       .o_job_valid      (xcorr_job_valid),
       .o_job            (xcorr_job),
-      .i_job_ready      (i_job_ready),
+      .i_job_ready      (xcorr_job_ready),
       .i_cell_valid     (i_cell_valid && i_cell_tag.replica),
       .i_cell_tag       (i_cell_tag),
       .i_peak_index     (i_peak_index),
@@ -642,6 +651,7 @@ module mrl_acq_ctrl
       .o_issue_peek_prn (xcorr_issue_prn),
       .i_issue_frequency(i_issue_frequency),
       .o_peek_prn       (xcorr_peek_prn),
+      .i_peek_ready     (i_peek_ready),
       .i_peek           (i_decide_peek),
       .o_write          (xcorr_write),
       .o_write_prn      (xcorr_write_prn),

@@ -32,6 +32,7 @@ module mrl_acq_decide
     output logic          [      PRN_W-1:0] o_write_prn,
     output acq_result_t                     o_write_entry,
     output logic          [      PRN_W-1:0] o_peek_prn,
+    input  logic                            i_peek_fresh,
     // Only the fields of the kept result are read from the entry
     /* verilator lint_off UNUSEDSIGNAL */
     input  acq_result_t                     i_peek
@@ -99,7 +100,8 @@ module mrl_acq_decide
   endfunction
 
   // Count cells from issue to decision
-  assign cell_retired = decide_r == D_UPDATE && !(cell_tag_r.last_cell) || decide_r == D_WRITE;
+  assign cell_retired = decide_r == D_UPDATE && !(cell_tag_r.last_cell)
+      || decide_r == D_WRITE && i_peek_fresh;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -185,25 +187,27 @@ module mrl_acq_decide
 
         // The first cell of a PRN starts from its phase 1 result in phase 2
         D_COMPARE: begin
-          if (!cell_tag_r.refine && cell_tag_r.first_cell) begin
-            better_r <= 1'b1;
-          end else if (cell_tag_r.refine && cell_tag_r.first_cell) begin
-            better_r <= stronger(cell_r.peak, cell_r.exponent, i_peek.peak, i_peek.exponent);
-          end else begin
-            better_r <= stronger(cell_r.peak, cell_r.exponent, best_r.peak, best_r.exponent);
+          if (i_peek_fresh) begin
+            if (!cell_tag_r.refine && cell_tag_r.first_cell) begin
+              better_r <= 1'b1;
+            end else if (cell_tag_r.refine && cell_tag_r.first_cell) begin
+              better_r <= stronger(cell_r.peak, cell_r.exponent, i_peek.peak, i_peek.exponent);
+            end else begin
+              better_r <= stronger(cell_r.peak, cell_r.exponent, best_r.peak, best_r.exponent);
+            end
+            if (cell_tag_r.refine && cell_tag_r.first_cell) begin
+              best_r.index <= i_peek.code_phase;
+              best_r.frequency <= i_peek.frequency;
+              best_r.bin <= i_peek.bin;
+              best_r.peak <= i_peek.peak;
+              best_r.second <= i_peek.second_peak;
+              best_r.peak_before <= i_peek.peak_before;
+              best_r.peak_after <= i_peek.peak_after;
+              best_r.exponent <= i_peek.exponent;
+              best_r.start <= i_peek.snap_start_index;
+            end
+            decide_r <= D_UPDATE;
           end
-          if (cell_tag_r.refine && cell_tag_r.first_cell) begin
-            best_r.index <= i_peek.code_phase;
-            best_r.frequency <= i_peek.frequency;
-            best_r.bin <= i_peek.bin;
-            best_r.peak <= i_peek.peak;
-            best_r.second <= i_peek.second_peak;
-            best_r.peak_before <= i_peek.peak_before;
-            best_r.peak_after <= i_peek.peak_after;
-            best_r.exponent <= i_peek.exponent;
-            best_r.start <= i_peek.snap_start_index;
-          end
-          decide_r <= D_UPDATE;
         end
 
         D_UPDATE: begin
@@ -225,12 +229,14 @@ module mrl_acq_decide
         end
 
         D_WRITE: begin
-          write_r <= 1'b1;
-          if (!cell_tag_r.refine && !cell_tag_r.remeasure && detected) begin
-            detected_r[cell_tag_r.prn] <= 1'b1;
-            detected_count_r <= detected_count_r + (PRN_W + 1)'(1);
+          if (i_peek_fresh) begin
+            write_r <= 1'b1;
+            if (!cell_tag_r.refine && !cell_tag_r.remeasure && detected) begin
+              detected_r[cell_tag_r.prn] <= 1'b1;
+              detected_count_r <= detected_count_r + (PRN_W + 1)'(1);
+            end
+            decide_r <= D_IDLE;
           end
-          decide_r <= D_IDLE;
         end
 
         default: decide_r <= D_IDLE;
@@ -240,7 +246,7 @@ module mrl_acq_decide
 
   // Entry for the table
   always_ff @(posedge i_clk) begin
-    if (decide_r == D_WRITE) begin
+    if (decide_r == D_WRITE && i_peek_fresh) begin
       write_prn_r <= cell_tag_r.prn;
       write_entry_r.valid <= 1'b1;
       write_entry_r.detected <= cell_tag_r.refine || cell_tag_r.remeasure ?
@@ -265,7 +271,7 @@ module mrl_acq_decide
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       refined_r <= '0;
-    end else if (decide_r == D_WRITE && cell_tag_r.refine) begin
+    end else if (decide_r == D_WRITE && i_peek_fresh && cell_tag_r.refine) begin
       refined_r[cell_tag_r.prn] <= 1'b1;
     end
   end

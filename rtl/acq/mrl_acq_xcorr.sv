@@ -28,6 +28,7 @@ module mrl_acq_xcorr
     output logic        [      PRN_W-1:0] o_issue_peek_prn,
     input  logic signed [     FREQ_W-1:0] i_issue_frequency,
     output logic        [      PRN_W-1:0] o_peek_prn,
+    input  logic                          i_peek_ready,
     input  acq_result_t                   i_peek,
     output logic                          o_write,
     output logic        [      PRN_W-1:0] o_write_prn,
@@ -63,6 +64,17 @@ module mrl_acq_xcorr
   check_e                                  check_r;
   logic        [                PRN_W-1:0] scan_r;
   logic                                    scan_last;
+  logic                                    scanning;
+  logic                                    scan_step;
+
+  // The entry read for a scan step arrives one cycle later
+  logic                                    scan_take_r;
+  state_e                                  scan_state_r;
+  logic        [                PRN_W-1:0] scan_prn_r;
+  logic                                    peek_fresh_r;
+  logic                                    strongest_take;
+  logic                                    guard_take;
+  logic                                    sweep_take;
 
   // The two strongest detected PRNs, their scale cells and the PRNs they may have leaked into
   logic        [                      1:0] strong_valid_r;
@@ -163,9 +175,29 @@ module mrl_acq_xcorr
   endfunction
 
   // Scan the table once per pass
-  assign scan_last = scan_r == PRN_W'(PRN_COUNT - 1);
-  assign o_peek_prn = (state_r == X_STRONGEST || state_r == X_GUARD || state_r == X_SWEEP) ?
-      scan_r : cell_tag_r.prn;
+  assign scan_last  = scan_r == PRN_W'(PRN_COUNT - 1);
+  assign scanning   = state_r == X_STRONGEST || state_r == X_GUARD || state_r == X_SWEEP;
+  assign scan_step  = scanning && i_peek_ready;
+  assign o_peek_prn = scanning ? scan_r : cell_tag_r.prn;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_take_r  <= 1'b0;
+      peek_fresh_r <= 1'b0;
+    end else begin
+      scan_take_r  <= scan_step;
+      peek_fresh_r <= !scanning && i_peek_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scan_state_r <= state_r;
+    scan_prn_r   <= scan_r;
+  end
+
+  assign strongest_take = scan_take_r && scan_state_r == X_STRONGEST;
+  assign guard_take = scan_take_r && scan_state_r == X_GUARD;
+  assign sweep_take = scan_take_r && scan_state_r == X_SWEEP;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -183,16 +215,20 @@ module mrl_acq_xcorr
         end
 
         X_STRONGEST: begin
-          scan_r <= scan_r + PRN_W'(1);
-          if (scan_last) begin
-            state_r <= X_GUARD;
+          if (scan_step) begin
+            scan_r <= scan_r + PRN_W'(1);
+            if (scan_last) begin
+              state_r <= X_GUARD;
+            end
           end
         end
 
         X_GUARD: begin
-          scan_r <= scan_r + PRN_W'(1);
-          if (scan_last) begin
-            state_r <= X_ISSUE;
+          if (scan_step) begin
+            scan_r <= scan_r + PRN_W'(1);
+            if (scan_last) begin
+              state_r <= X_ISSUE;
+            end
           end
         end
 
@@ -210,9 +246,11 @@ module mrl_acq_xcorr
         end
 
         X_SWEEP: begin
-          scan_r <= scan_r + PRN_W'(1);
-          if (scan_last) begin
-            state_r <= X_DONE;
+          if (scan_step) begin
+            scan_r <= scan_r + PRN_W'(1);
+            if (scan_last) begin
+              state_r <= X_DONE;
+            end
           end
         end
 
@@ -232,7 +270,7 @@ module mrl_acq_xcorr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (state_r == X_IDLE && i_start)) begin
       strong_valid_r <= '0;
-    end else if (state_r == X_STRONGEST && i_peek.detected) begin
+    end else if (strongest_take && i_peek.detected) begin
       if (!strong_valid_r[0] || stronger(
               i_peek.peak,
               SCALE_W'(i_peek.exponent),
@@ -252,7 +290,7 @@ module mrl_acq_xcorr
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == X_STRONGEST && i_peek.detected) begin
+    if (strongest_take && i_peek.detected) begin
       if (!strong_valid_r[0] || stronger(
               i_peek.peak,
               SCALE_W'(i_peek.exponent),
@@ -264,7 +302,7 @@ module mrl_acq_xcorr
         strong_exponent_r[1] <= strong_exponent_r[0];
         strong_phase_r[1] <= strong_phase_r[0];
         strong_freq_r[1] <= strong_freq_r[0];
-        strong_prn_r[0] <= scan_r;
+        strong_prn_r[0] <= scan_prn_r;
         strong_peak_r[0] <= i_peek.peak;
         strong_exponent_r[0] <= i_peek.exponent;
         strong_phase_r[0] <= i_peek.code_phase;
@@ -275,7 +313,7 @@ module mrl_acq_xcorr
               strong_peak_r[1],
               SCALE_W'(strong_exponent_r[1])
           )) begin
-        strong_prn_r[1] <= scan_r;
+        strong_prn_r[1] <= scan_prn_r;
         strong_peak_r[1] <= i_peek.peak;
         strong_exponent_r[1] <= i_peek.exponent;
         strong_phase_r[1] <= i_peek.code_phase;
@@ -289,9 +327,9 @@ module mrl_acq_xcorr
     if (state_r == X_IDLE && i_start) begin
       check_mask_r[0] <= '0;
       check_mask_r[1] <= '0;
-    end else if (state_r == X_GUARD && i_peek.detected) begin
+    end else if (guard_take && i_peek.detected) begin
       for (int slot = 0; slot < 2; slot++) begin
-        check_mask_r[slot][scan_r] <= strong_valid_r[slot] && strong_prn_r[slot] != scan_r
+        check_mask_r[slot][scan_prn_r] <= strong_valid_r[slot] && strong_prn_r[slot] != scan_prn_r
             && stronger(
             strong_peak_r[slot],
             SCALE_W'(strong_exponent_r[slot]),
@@ -318,7 +356,7 @@ module mrl_acq_xcorr
 
   // Jobs: step 0 is the code spectrum, steps 1 and 2 the replicas of slots 0 and 1
   assign o_issue_peek_prn = prn_r;
-  assign o_job_valid = state_r == X_ISSUE && !issue_done_r && !i_abort;
+  assign o_job_valid = state_r == X_ISSUE && !guard_take && !issue_done_r && !i_abort;
   assign job_fire = o_job_valid && i_job_ready;
 
   always_comb begin
@@ -355,7 +393,7 @@ module mrl_acq_xcorr
       slot_r <= 1'b0;
       step_r <= '0;
       prn_r <= '0;
-    end else if (state_r == X_ISSUE && any_check == '0) begin
+    end else if (state_r == X_ISSUE && !guard_take && any_check == '0) begin
       issue_done_r <= 1'b1;
     end else if (job_fire && scale_phase_r) begin
       if (step_r == 2'd0) begin
@@ -472,7 +510,7 @@ module mrl_acq_xcorr
       check_r <= C_IDLE;
       o_write <= 1'b0;
     end else begin
-      o_write <= state_r == X_SWEEP && i_refined[scan_r];
+      o_write <= sweep_take && i_refined[scan_prn_r];
       case (check_r)
         C_IDLE: begin
           if (cell_pending_r && !cell_tag_r.scale) begin
@@ -481,8 +519,10 @@ module mrl_acq_xcorr
         end
 
         C_NORMALIZE: begin
-          check_r <= C_PRODUCT;
-          wait_r  <= '0;
+          if (peek_fresh_r) begin
+            check_r <= C_PRODUCT;
+            wait_r  <= '0;
+          end
         end
 
         C_PRODUCT, C_MARGIN: begin
@@ -498,8 +538,10 @@ module mrl_acq_xcorr
         end
 
         C_WRITE: begin
-          o_write <= demote_r;
-          check_r <= C_IDLE;
+          if (peek_fresh_r) begin
+            o_write <= demote_r;
+            check_r <= C_IDLE;
+          end
         end
 
         default: check_r <= C_IDLE;
@@ -513,7 +555,7 @@ module mrl_acq_xcorr
   assign leak_norm   = normalize(cell_peak_r);
 
   always_ff @(posedge i_clk) begin
-    if (check_r == C_NORMALIZE) begin
+    if (check_r == C_NORMALIZE && peek_fresh_r) begin
       weak_mantissa_r <= {1'b0, weak_norm[SCALE_W+:MANTISSA_W]};
       scale_mantissa_r <= {1'b0, scale_norm[SCALE_W+:MANTISSA_W]};
       strong_mantissa_r <= {1'b0, strong_norm[SCALE_W+:MANTISSA_W]};
@@ -535,9 +577,9 @@ module mrl_acq_xcorr
   end
 
   always_ff @(posedge i_clk) begin
-    o_write_prn   <= state_r == X_SWEEP ? scan_r : cell_tag_r.prn;
+    o_write_prn   <= sweep_take ? scan_prn_r : cell_tag_r.prn;
     o_write_entry <= i_peek;
-    if (state_r == X_SWEEP) begin
+    if (sweep_take) begin
       o_write_entry.refined <= 1'b1;
     end else begin
       o_write_entry.detected <= 1'b0;
