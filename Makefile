@@ -11,7 +11,7 @@ VERILATOR_SIM_FLAGS = --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-
 BENCH_FILES := $(sort $(wildcard dv/*/bench.mk))
 BENCHES := $(patsubst dv/%/bench.mk,%,$(BENCH_FILES))
 
-.PHONY: all lint elab test formal mutants mutants-draw coverage synth pnr model clean
+.PHONY: all lint elab test formal mutants mutants-draw coverage synth synth-acq pnr model clean
 
 all: lint elab test
 
@@ -50,6 +50,11 @@ coverage:
 synth:
 	@mkdir -p $(BUILD)/synth
 	@scripts/synth.sh $(BUILD)/synth
+
+# Synthesize the acquisition engine alone and time it the same way
+synth-acq:
+	@mkdir -p $(BUILD)/synth_acq
+	@scripts/synth.sh $(BUILD)/synth_acq $(CURDIR)/syn/acq.mk mrl_acq
 
 clean:
 	rm -rf $(BUILD)

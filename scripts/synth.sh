@@ -1,11 +1,14 @@
 #!/usr/bin/env bash
-# Full design synthesis and slow corner timing
+# Design synthesis and slow corner timing (config file and top module as optional arguments)
 set -euo pipefail
 
 out=$(mkdir -p "$1" && cd "$1" && pwd)
 root=$(cd "$(dirname "$0")/.." && pwd)
+config=${2:-$root/syn/config.mk}
+top=${3:-mrl_top}
 flow=$out/flow
-netlist=$flow/results/ihp-sg13g2/mrl_top/base/1_2_yosys.v
+netlist=$flow/results/ihp-sg13g2/$top/base/1_2_yosys.v
+export MRL_TOP=$top
 export TMPDIR=/tmp
 export PLATFORM_DIR=$FLOW_HOME/platforms/ihp-sg13g2
 start=$(date +%s)
@@ -13,13 +16,13 @@ start=$(date +%s)
 # Synthesize with the OpenROAD flow, which skips this step while its inputs are unchanged
 echo "synth: yosys through the OpenROAD flow in $flow (log $out/flow.log)"
 mkdir -p "$flow"
-if ! make -C "$flow" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+if ! make -C "$flow" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" \
     WORK_HOME="$flow" NUM_CORES="$(nproc)" synth > "$out/flow.log" 2>&1; then
   echo "synth: FAILED, see $out/flow.log"
   grep -E 'ERROR|Error' "$out/flow.log" | head -20
   exit 1
 fi
-cp "$flow/reports/ihp-sg13g2/mrl_top/base/synth_stat.txt" "$out/synth_stat.txt"
+cp "$flow/reports/ihp-sg13g2/$top/base/synth_stat.txt" "$out/synth_stat.txt"
 echo "synth: netlist $netlist after $(( $(date +%s) - start )) s"
 
 # Time the netlist as mapped

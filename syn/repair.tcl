@@ -21,7 +21,7 @@ foreach lib [glob $sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib] {
 # Link the netlist and apply the constraints
 puts "repair: linking $netlist"
 read_verilog $netlist
-link_design mrl_top
+link_design $::env(MRL_TOP)
 read_sdc $syn_dir/constraint.sdc
 source $platform/setRC.tcl
 

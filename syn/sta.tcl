@@ -15,7 +15,7 @@ foreach lib [glob $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG1
 # Link the netlist and apply the constraints
 puts "sta: linking $netlist"
 read_verilog $netlist
-link_design mrl_top
+link_design $::env(MRL_TOP)
 read_sdc $syn_dir/constraint.sdc
 
 # Check the constraint coverage

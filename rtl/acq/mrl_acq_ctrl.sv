@@ -153,7 +153,7 @@ module mrl_acq_ctrl
 
   logic          [      PRN_W-1:0] next_prn_detected;
   logic                            cell_issued;
-  logic signed   [     FREQ_W-1:0] drift_frequency;
+  logic signed   [     FREQ_W-1:0] drift_frequency_r;
   sample_index_t                   cell_start;
   logic                            decide_write;
   logic          [      PRN_W-1:0] decide_write_prn;
@@ -552,8 +552,13 @@ module mrl_acq_ctrl
 
   // Capture scheduling and long integration
   assign cell_issued = ctrl_job_fire && !code_next_r && last_block;
-  assign drift_frequency = return_r == S_REFINE ? refine_freq
-      : return_r == S_REMEASURE ? i_issue_frequency : freq_r;
+
+  // Register the drift operand to keep the state decode and the refine add out of the multiplier
+  // stage. Its inputs settle at least one capture before S_LONG_LOCK takes the product.
+  always_ff @(posedge i_clk) begin
+    drift_frequency_r <= return_r == S_REFINE ? refine_freq
+        : return_r == S_REMEASURE ? i_issue_frequency : freq_r;
+  end
 
   mrl_acq_capture u_capture (
       .i_clk              (i_clk),
@@ -573,7 +578,7 @@ module mrl_acq_ctrl
       .i_in_long_lock     (state_r == S_LONG_LOCK),
       .i_block_issued     (ctrl_job_fire && !code_next_r),
       .i_last_block       (last_block),
-      .i_drift_frequency  (drift_frequency),
+      .i_drift_frequency  (drift_frequency_r),
       .o_snap_start_index (o_snap_start_index),
       .o_cell_start       (cell_start),
       .o_capture_ready    (capture_ready_r),
