@@ -142,6 +142,12 @@ fixed at its cause unless the last column says it is open.
      - Severity
      - Fix
      - Covered by
+   * - An abort during a long integration left the next capture armed up to 11 ms ahead, and a
+       search started at once waited for that capture to start and finish.
+     - medium
+     - An abort in a capture wait raises a snapshot cancel, which releases a capture that is still
+       armed and wins over its start strobe in the same cycle.
+     - ``acq.snap_cancel``
    * - A latch release that arrived before the latch bank was complete freed a half-written bank.
      - high
      - The release is ignored until every channel has latched, with an assertion.

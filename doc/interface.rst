@@ -568,6 +568,9 @@ Where two requests meet on one register or resource, the outcome is as follows.
   update with a stale tag is dropped by the channel.
 * A write of an acquisition result entry and a read of the same entry in one cycle (result window
   or handover): the write comes first, and the read returns the new entry one cycle later.
+* A snapshot cancel and the start sample of the armed capture in one frame: a cancel in the cycle
+  of the start strobe, or before it, releases the capture and nothing is written. A cancel after
+  that strobe finds the capture running and has no effect, so the capture runs to its end.
 
 .. include:: interface/fe.rst
 

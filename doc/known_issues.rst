@@ -137,9 +137,6 @@ Weaknesses and untested paths
    * - Dual-port SRAM read of the word being written
      - The IHP dual-port macros leave it undefined, while the wrapper's model returns the old word. No
        design reads the word it writes in the same cycle (FFT delay lines, power RAM and FIFOs).
-   * - Snapshot armed far ahead
-     - A capture armed with a start index far in the future keeps the snapshot busy until that sample
-       arrives, and only reset clears it.
    * - Resampler
      - One output in 128 sums 7 inputs instead of 8, so its amplitude is about 1/8 lower. The
        divide-by-4 scaling assumes noise-dominated input.

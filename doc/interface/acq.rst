@@ -24,6 +24,7 @@ Port                      Dir   Type or width    Description
 ``o_snap_capture``        out   1                Capture request to ``mrl_fe``
 ``o_snap_start_index``    out   64               First sample of the capture
 ``o_snap_ms``             out   4                Capture length L in ms
+``o_snap_cancel``         out   1                Releases the requested capture after an abort
 ``i_snap_refused``        in    1                The request was refused
 ``i_snap_busy``           in    1                A capture is armed or running
 ``i_snap_done``           in    1                The capture is complete
@@ -312,6 +313,12 @@ and ``refined`` is set only where phase 2 finished (and, with ``xcorr_enable`` s
 whole check finished). An abort before the capture is accepted
 ends the search at once. ``o_done`` pulses when the pipeline is empty, and ``aborted`` is set in the
 status until the next start.
+
+An abort taken while a capture has been requested and is not yet done (the wait after the first
+capture request, or after the request of a long-integration capture) raises ``o_snap_cancel`` for
+one cycle, in the cycle after the abort leaves that wait. A capture that is still armed is then
+released, so a search started at once captures without waiting for the old start sample. A capture
+that has already started runs to its end, and the next search waits for it as for any busy snapshot.
 
 Timing
 ------

@@ -25,6 +25,7 @@ Port                     Dir   Width Description
 ``i_snap_capture``       in    1     capture request, one cycle
 ``i_snap_start_index``   in    64    first input sample of the capture
 ``i_snap_ms``            in    4     capture length L in ms, 1 to 10
+``i_snap_cancel``        in    1     releases an armed capture, one cycle
 ``o_snap_refused``       out   1     one-cycle pulse, the request was refused
 ``o_snap_busy``          out   1     a capture is armed or running
 ``o_snap_done``          out   1     one-cycle pulse with the write of the last word
@@ -130,9 +131,11 @@ index that has already passed (less than N(u)) is refused rather than moved to a
 because the acquisition results are referred to the sample that was asked for. Note that a request
 made in the cycle of a baseband strobe cannot name the sample of that strobe.
 
-After an accepted request, ``o_snap_busy`` is high from cycle u + 1. The capture starts on sample
-``i_snap_start_index`` whatever happens in between, so a start index far in the future keeps the
-snapshot busy until that sample arrives. ``o_snap_done`` is high for one cycle, 2 cycles after the
+After an accepted request, ``o_snap_busy`` is high from cycle u + 1. The capture is armed until the
+baseband strobe of sample ``i_snap_start_index``, where it starts. ``i_snap_cancel`` high in a cycle
+v while the capture is armed, including the cycle of that strobe, drops the capture. Nothing is
+written, ``o_snap_done`` does not pulse, and ``o_snap_busy`` is low from cycle v + 1. A cancel at any
+other time has no effect, so a capture that has started always runs to its end. ``o_snap_done`` is high for one cycle, 2 cycles after the
 baseband strobe of the last input sample S + 16,368·L − 1, and ``o_snap_busy`` is low from the cycle
 after ``o_snap_done``.
 

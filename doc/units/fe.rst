@@ -50,7 +50,8 @@ Snapshot control
 outside idle. A request is judged in its own cycle. On a baseband strobe the start index is compared
 with ``i_bb_index``, and otherwise with a stored copy of the next index, so no adder sits in the
 comparison path. The armed state waits for the baseband strobe whose index equals the start index,
-and that strobe restarts the resampler. Each resampled output is shifted into a 56-bit word
+and that strobe restarts the resampler. ``i_snap_cancel`` returns the armed state to idle and masks
+the start strobe of the same cycle, so the cancel wins over the start. Each resampled output is shifted into a 56-bit word
 register, and the eighth output writes the full word one cycle later. The write of the last word
 (address 256·L − 1) is the closing state, which drives ``o_snap_done``.
 
@@ -91,6 +92,7 @@ Assertion                  Module                 Checks
 ``a_word_in_capture``      ``mrl_fe_snap_ctrl``   word address within the capture
 ``a_write_in_capture``     ``mrl_fe_snap_ctrl``   write address within the capture
 ``a_start_not_missed``     ``mrl_fe_snap_ctrl``   an armed start index is never passed
+``a_cancel_frees``         ``mrl_fe_snap_ctrl``   a cancel of an armed capture clears busy
 ``a_read_granted``         ``mrl_fe_snap_ctrl``   ``mrl_acq`` reads only while granted
 ``a_read_range``           ``mrl_fe_snap_ctrl``   ``mrl_acq`` reads below word 2560
 ``a_addr_range``           ``mrl_fe_snap_ram``    RAM address below 2560
@@ -122,8 +124,8 @@ a capture accepted only when the lock was low and not held  one expression with 
 
 Three helper invariants (the last word of a capture is below 2560, and the word and write
 addresses stay within the capture) make the induction close. ``formal/fe/snap_reach.sby`` shows
-within 24 cycles that a word write, a granted read and a refused request can all occur, so the
-proof does not hold vacuously.
+within 24 cycles that a word write, a granted read, a refused request and a cancel of an armed
+capture can all occur, so the proof does not hold vacuously. ``i_snap_cancel`` is free in both jobs.
 
 RAM wrappers
 ------------

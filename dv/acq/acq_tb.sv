@@ -26,6 +26,7 @@ module acq_tb;
   logic snap_capture;
   sample_index_t snap_start_index;
   logic [3:0] snap_ms;
+  logic snap_cancel;
   logic snap_refused;
   logic snap_busy;
   logic snap_done;
@@ -53,6 +54,7 @@ module acq_tb;
       .o_snap_capture     (snap_capture),
       .o_snap_start_index (snap_start_index),
       .o_snap_ms          (snap_ms),
+      .o_snap_cancel      (snap_cancel),
       .i_snap_refused     (snap_refused),
       .i_snap_busy        (snap_busy),
       .i_snap_done        (snap_done),
@@ -93,6 +95,9 @@ module acq_tb;
   int refused_requests;
   int ownership_errors;
   longint done_cycle;
+  longint accept_cycle;
+  bit snap_running;
+  int cancelled_requests;
   int last_request_ms;
 
   always_ff @(posedge clk) begin
@@ -104,11 +109,23 @@ module acq_tb;
       snap_refused <= 1'b0;
       snap_done <= 1'b0;
       done_next <= 1'b0;
+      snap_running <= 1'b0;
     end else begin
       snap_refused <= 1'b0;
       snap_done <= done_next;
       done_next <= 1'b0;
-      if (snap_done) snap_busy <= 1'b0;
+      if (snap_done) begin
+        snap_busy <= 1'b0;
+        snap_running <= 1'b0;
+      end
+
+      // Release an armed capture, which wins over its start sample in the same cycle
+      if (snap_cancel && snap_busy && !snap_running) begin
+        snap_busy <= 1'b0;
+        cancelled_requests++;
+      end else if (snap_busy && !snap_running && bb_valid && longint'(bb_index) == capture_start) begin
+        snap_running <= 1'b1;
+      end
 
       // Accept or refuse a capture request
       if (snap_capture) begin
@@ -118,6 +135,7 @@ module acq_tb;
           snap_busy <= 1'b1;
           capture_start = longint'(snap_start_index);
           capture_ms = int'(snap_ms);
+          accept_cycle = cycle;
           accepted_requests++;
           if (scene != null) scene.capture(capture_start, capture_ms);
         end else begin

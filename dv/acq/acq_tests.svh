@@ -658,6 +658,55 @@
     end_test();
   endtask
 
+  // Abort while a capture is armed ahead of its start sample, then search at once
+  task automatic test_snap_cancel(int seed);
+    acq_cfg_t c;
+    acq_model model;
+    acq_result_t seen[PRN_COUNT];
+    longint cycles, abort_cycle, start_cycle, wait_cycles;
+    bit finished;
+    int first_done, first_accepted;
+    begin_test("snap_cancel");
+    scene = new(64'(seed) * 64'd1000 + 64'd23);
+    void'(scene.add(14, 48.0, 200.0, 400.3));
+    c = base_cfg();
+    c.prn_mask = 32'd1 << 13;
+    c.bin_half_count = 6'd0;
+    c.noncoherent_minus_one = 6'd19;
+
+    // Run a long integration until its second capture is armed, 11 ms after the first
+    first_done = done_count;
+    first_accepted = accepted_requests;
+    launch(c);
+    while (accepted_requests < first_accepted + 2 && busy) @(negedge clk);
+    @(negedge clk);
+    if (!snap_busy || snap_running) log.error("second capture not armed ahead of its start");
+    $display("acq: snap_cancel: capture armed %0d samples ahead, aborting", capture_start - strobes);
+
+    // Abort and check that the armed capture is released
+    abort = 1'b1;
+    abort_cycle = cycle;
+    @(negedge clk);
+    abort = 1'b0;
+    wait_done(first_done, finished);
+    $display("acq: snap_cancel: done %0d cycles after the abort, %0d captures cancelled, snapshot busy %0b",
+             finish_cycle - abort_cycle, cancelled_requests, snap_busy);
+    if (snap_busy) log.error("snapshot still busy after the abort");
+
+    // Search at once, which must capture without waiting for the old start sample
+    c.noncoherent_minus_one = 6'd1;
+    start_cycle = cycle;
+    first_accepted = accepted_requests;
+    exact_search(c, model, seen, cycles);
+    wait_cycles = accept_cycle - start_cycle;
+    $display("acq: snap_cancel: new capture accepted %0d cycles after the start", wait_cycles);
+    if (accepted_requests == first_accepted || wait_cycles > 200)
+      log.error($sformatf("new search waited %0d cycles for the snapshot", wait_cycles));
+    report_sats(seen);
+    if (!log.hit(scene, seen[13], 0, 500.0)) log.error("satellite missed by the search after the cancel");
+    end_test();
+  endtask
+
   task automatic run_test(string name, int seed);
     case (name)
       "exact_basic": test_exact_basic(seed);
@@ -684,6 +733,7 @@
       "long_refine": test_long_integration(seed, 1'b1);
       "directed": test_directed(seed);
       "result_ports": test_result_ports(seed);
+      "snap_cancel": test_snap_cancel(seed);
       default: begin
         test_name = name;
         $display("FAIL acq.%s: unknown test", name);

@@ -18,6 +18,7 @@ module mrl_acq_ctrl
     output logic                            o_snap_capture,
     output sample_index_t                   o_snap_start_index,
     output logic          [            3:0] o_snap_ms,
+    output logic                            o_snap_cancel,
     input  logic                            i_snap_refused,
     input  logic                            i_snap_busy,
     input  logic                            i_snap_done,
@@ -540,6 +541,15 @@ module mrl_acq_ctrl
       coherent_r
   )));
   assign o_coherent = coherent_r;
+
+  // Release a requested capture on abort, in case it still waits for its start sample
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_snap_cancel <= 1'b0;
+    end else begin
+      o_snap_cancel <= abort_r && (state_r == S_CAPTURE_WAIT || state_r == S_LONG_WAIT);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -10,6 +10,7 @@ module mrl_fe_snap_ctrl
     input  logic                 i_snap_capture,
     input  sample_index_t        i_snap_start_index,
     input  logic          [ 3:0] i_snap_ms,
+    input  logic                 i_snap_cancel,
     output logic                 o_snap_refused,
     output logic                 o_snap_busy,
     output logic                 o_snap_done,
@@ -59,6 +60,7 @@ module mrl_fe_snap_ctrl
   logic                                              start_late;
   logic                                              accept;
   logic                                              start_now;
+  logic                                              cancel;
   logic                                              take_sample;
   logic                                              word_full;
   logic                                              last_word;
@@ -70,8 +72,9 @@ module mrl_fe_snap_ctrl
   assign accept = i_snap_capture && (state_r == SNAP_IDLE) && !granted_r && !i_snap_read_lock
       && ms_valid && !start_late;
 
-  // Start on the named sample
-  assign start_now = (state_r == SNAP_ARMED) && i_bb_valid && (i_bb_index == start_r);
+  // Start on the named sample unless the capture is cancelled in that cycle
+  assign cancel = (state_r == SNAP_ARMED) && i_snap_cancel;
+  assign start_now = (state_r == SNAP_ARMED) && !i_snap_cancel && i_bb_valid && (i_bb_index == start_r);
   assign o_resample_valid = i_bb_valid && (start_now || (state_r == SNAP_RUNNING));
   assign o_resample_first = start_now;
 
@@ -90,7 +93,9 @@ module mrl_fe_snap_ctrl
         end
       end
       SNAP_ARMED: begin
-        if (start_now) begin
+        if (cancel) begin
+          state_nxt = SNAP_IDLE;
+        end else if (start_now) begin
           state_nxt = SNAP_RUNNING;
         end
       end
@@ -217,6 +222,7 @@ module mrl_fe_snap_ctrl
       cover (o_ram_we);
       cover (o_ram_en && !o_ram_we);
       cover (o_snap_refused && !$past(o_snap_busy));
+      cover (cancel);
     end
   end
 `else
@@ -284,6 +290,11 @@ module mrl_fe_snap_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == SNAP_ARMED && i_bb_valid) |-> i_bb_index <= start_r)
   else $error("mrl_fe_snap_ctrl: armed start index %0d passed", start_r);
+
+  // A cancel frees the snapshot in the next cycle
+  a_cancel_frees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |=> !o_snap_busy)
+  else $error("mrl_fe_snap_ctrl: cancelled capture still busy");
 
   // Reader keeps to its grant
   a_read_granted :

@@ -41,6 +41,7 @@ module mrl_top
   logic                                             snap_capture;
   sample_index_t                                    snap_start_index;
   logic           [             3:0]                snap_ms;
+  logic                                             snap_cancel;
   logic                                             snap_refused;
   logic                                             snap_busy;
   logic                                             snap_done;
@@ -153,6 +154,7 @@ module mrl_top
       .i_snap_capture     (snap_capture),
       .i_snap_start_index (snap_start_index),
       .i_snap_ms          (snap_ms),
+      .i_snap_cancel      (snap_cancel),
       .o_snap_refused     (snap_refused),
       .o_snap_busy        (snap_busy),
       .o_snap_done        (snap_done),
@@ -278,6 +280,7 @@ module mrl_top
       .o_snap_capture     (snap_capture),
       .o_snap_start_index (snap_start_index),
       .o_snap_ms          (snap_ms),
+      .o_snap_cancel      (snap_cancel),
       .i_snap_refused     (snap_refused),
       .i_snap_busy        (snap_busy),
       .i_snap_done        (snap_done),
