@@ -113,9 +113,11 @@ issue       the frequency of the PRN being issued in phase 2, the new measuremen
 =========== ===================================================================================
 
 Each user also takes every write to its PRN directly from the write port, so it never shows stale
-data and the RAM is never asked to read the word it writes in the same cycle. The check scans the
-table one PRN a cycle through the peek user and holds its scan in a cycle when ``o_peek_ready`` is
-low. The decision stage waits for ``o_peek_fresh``, and a job that needs the issue frequency waits
+data and the RAM is never asked to read the word it writes in the same cycle. The peek user is
+registered after the RAM, because the 2P macro needs about 5.3 ns from clock to output at the slow
+corner and the check compares the entry at once. It therefore shows an entry two cycles after the
+entry is named. The check scans the table one PRN a cycle through the peek user and holds its scan
+in a cycle when ``o_peek_ready`` is low. The decision stage waits for ``o_peek_fresh``, and a job that needs the issue frequency waits
 for ``o_issue_ready``. A lost cycle therefore changes only the timing of a search, never its results.
 
 Assertions and proofs

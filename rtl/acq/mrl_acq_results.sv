@@ -66,6 +66,8 @@ module mrl_acq_results
   logic                        peek_need;
   logic                        peek_hit;
   logic                        peek_take;
+  logic        [    PRN_W-1:0] peek_named_r;
+  logic                        peek_ready_r;
 
   // Issue port, frequency only
   logic        [    PRN_W-1:0] issue_prn_r;
@@ -199,12 +201,20 @@ module mrl_acq_results
   // A peek is ready when its entry is held or read in this cycle
   assign o_peek_ready = !peek_need || peek_take;
 
+  // Register the peek after the RAM, so it is named two cycles before it is shown
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      peek_ready_r <= 1'b0;
       o_peek_fresh <= 1'b0;
     end else begin
-      o_peek_fresh <= o_peek_ready;
+      peek_ready_r <= o_peek_ready;
+      o_peek_fresh <= peek_ready_r && peek_named_r == i_peek_prn;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    peek_named_r <= i_peek_prn;
+    o_peek <= masked(peek_from_ram_r ? ram_entry : peek_entry_r, peek_prn_r);
   end
 
   // Return zero for an entry not written since the last clear
@@ -214,7 +224,6 @@ module mrl_acq_results
 
   assign o_read = masked(read_from_ram_r ? ram_entry : read_entry_r, read_prn_r);
   assign o_ffe_read = masked(ffe_from_ram_r ? ram_entry : ffe_entry_r, ffe_prn_r);
-  assign o_peek = masked(peek_from_ram_r ? ram_entry : peek_entry_r, peek_prn_r);
   assign issue_frequency = issue_from_ram_r ? ram_entry.frequency : issue_frequency_r;
   assign o_issue_frequency = valid_r[issue_prn_r] ? issue_frequency : '0;
   assign o_issue_ready = issue_loaded_r && !issue_need;

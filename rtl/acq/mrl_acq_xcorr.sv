@@ -67,11 +67,13 @@ module mrl_acq_xcorr
   logic                                    scanning;
   logic                                    scan_step;
 
-  // The entry read for a scan step arrives one cycle later
-  logic                                    scan_take_r;
-  state_e                                  scan_state_r;
-  logic        [                PRN_W-1:0] scan_prn_r;
-  logic                                    peek_fresh_r;
+  // The entry read for a scan step arrives two cycles later
+  logic        [                      1:0] scan_take_r;
+  state_e                                  scan_state_r      [2];
+  logic        [                PRN_W-1:0] scan_prn_r        [2];
+  logic        [                PRN_W-1:0] peek_prn_r;
+  logic        [                      1:0] peek_fresh_r;
+  logic                                    guard_pending;
   logic                                    strongest_take;
   logic                                    guard_take;
   logic                                    sweep_take;
@@ -182,22 +184,24 @@ module mrl_acq_xcorr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scan_take_r  <= 1'b0;
-      peek_fresh_r <= 1'b0;
+      scan_take_r  <= '0;
+      peek_fresh_r <= '0;
     end else begin
-      scan_take_r  <= scan_step;
-      peek_fresh_r <= !scanning && i_peek_ready;
+      scan_take_r  <= {scan_take_r[0], scan_step};
+      peek_fresh_r <= {peek_fresh_r[0] && o_peek_prn == peek_prn_r, !scanning && i_peek_ready};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    scan_state_r <= state_r;
-    scan_prn_r   <= scan_r;
+    scan_state_r <= '{state_r, scan_state_r[0]};
+    scan_prn_r   <= '{scan_r, scan_prn_r[0]};
+    peek_prn_r   <= o_peek_prn;
   end
 
-  assign strongest_take = scan_take_r && scan_state_r == X_STRONGEST;
-  assign guard_take = scan_take_r && scan_state_r == X_GUARD;
-  assign sweep_take = scan_take_r && scan_state_r == X_SWEEP;
+  assign strongest_take = scan_take_r[1] && scan_state_r[1] == X_STRONGEST;
+  assign guard_take = scan_take_r[1] && scan_state_r[1] == X_GUARD;
+  assign sweep_take = scan_take_r[1] && scan_state_r[1] == X_SWEEP;
+  assign guard_pending = guard_take || scan_take_r[0] && scan_state_r[0] == X_GUARD;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -254,9 +258,12 @@ module mrl_acq_xcorr
           end
         end
 
+        // Let the last swept entries reach the table first
         X_DONE: begin
-          o_done  <= 1'b1;
-          state_r <= X_IDLE;
+          if (scan_take_r == '0) begin
+            o_done  <= 1'b1;
+            state_r <= X_IDLE;
+          end
         end
 
         default: state_r <= X_IDLE;
@@ -302,7 +309,7 @@ module mrl_acq_xcorr
         strong_exponent_r[1] <= strong_exponent_r[0];
         strong_phase_r[1] <= strong_phase_r[0];
         strong_freq_r[1] <= strong_freq_r[0];
-        strong_prn_r[0] <= scan_prn_r;
+        strong_prn_r[0] <= scan_prn_r[1];
         strong_peak_r[0] <= i_peek.peak;
         strong_exponent_r[0] <= i_peek.exponent;
         strong_phase_r[0] <= i_peek.code_phase;
@@ -313,7 +320,7 @@ module mrl_acq_xcorr
               strong_peak_r[1],
               SCALE_W'(strong_exponent_r[1])
           )) begin
-        strong_prn_r[1] <= scan_prn_r;
+        strong_prn_r[1] <= scan_prn_r[1];
         strong_peak_r[1] <= i_peek.peak;
         strong_exponent_r[1] <= i_peek.exponent;
         strong_phase_r[1] <= i_peek.code_phase;
@@ -329,7 +336,7 @@ module mrl_acq_xcorr
       check_mask_r[1] <= '0;
     end else if (guard_take && i_peek.detected) begin
       for (int slot = 0; slot < 2; slot++) begin
-        check_mask_r[slot][scan_prn_r] <= strong_valid_r[slot] && strong_prn_r[slot] != scan_prn_r
+        check_mask_r[slot][scan_prn_r[1]] <= strong_valid_r[slot] && strong_prn_r[slot] != scan_prn_r[1]
             && stronger(
             strong_peak_r[slot],
             SCALE_W'(strong_exponent_r[slot]),
@@ -356,7 +363,7 @@ module mrl_acq_xcorr
 
   // Jobs: step 0 is the code spectrum, steps 1 and 2 the replicas of slots 0 and 1
   assign o_issue_peek_prn = prn_r;
-  assign o_job_valid = state_r == X_ISSUE && !guard_take && !issue_done_r && !i_abort;
+  assign o_job_valid = state_r == X_ISSUE && !guard_pending && !issue_done_r && !i_abort;
   assign job_fire = o_job_valid && i_job_ready;
 
   always_comb begin
@@ -393,7 +400,7 @@ module mrl_acq_xcorr
       slot_r <= 1'b0;
       step_r <= '0;
       prn_r <= '0;
-    end else if (state_r == X_ISSUE && !guard_take && any_check == '0) begin
+    end else if (state_r == X_ISSUE && !guard_pending && any_check == '0) begin
       issue_done_r <= 1'b1;
     end else if (job_fire && scale_phase_r) begin
       if (step_r == 2'd0) begin
@@ -510,7 +517,7 @@ module mrl_acq_xcorr
       check_r <= C_IDLE;
       o_write <= 1'b0;
     end else begin
-      o_write <= sweep_take && i_refined[scan_prn_r];
+      o_write <= sweep_take && i_refined[scan_prn_r[1]];
       case (check_r)
         C_IDLE: begin
           if (cell_pending_r && !cell_tag_r.scale) begin
@@ -519,7 +526,7 @@ module mrl_acq_xcorr
         end
 
         C_NORMALIZE: begin
-          if (peek_fresh_r) begin
+          if (peek_fresh_r[1]) begin
             check_r <= C_PRODUCT;
             wait_r  <= '0;
           end
@@ -538,7 +545,7 @@ module mrl_acq_xcorr
         end
 
         C_WRITE: begin
-          if (peek_fresh_r) begin
+          if (peek_fresh_r[1]) begin
             o_write <= demote_r;
             check_r <= C_IDLE;
           end
@@ -555,7 +562,7 @@ module mrl_acq_xcorr
   assign leak_norm   = normalize(cell_peak_r);
 
   always_ff @(posedge i_clk) begin
-    if (check_r == C_NORMALIZE && peek_fresh_r) begin
+    if (check_r == C_NORMALIZE && peek_fresh_r[1]) begin
       weak_mantissa_r <= {1'b0, weak_norm[SCALE_W+:MANTISSA_W]};
       scale_mantissa_r <= {1'b0, scale_norm[SCALE_W+:MANTISSA_W]};
       strong_mantissa_r <= {1'b0, strong_norm[SCALE_W+:MANTISSA_W]};
@@ -577,7 +584,7 @@ module mrl_acq_xcorr
   end
 
   always_ff @(posedge i_clk) begin
-    o_write_prn   <= sweep_take ? scan_prn_r : cell_tag_r.prn;
+    o_write_prn   <= sweep_take ? scan_prn_r[1] : cell_tag_r.prn;
     o_write_entry <= i_peek;
     if (sweep_take) begin
       o_write_entry.refined <= 1'b1;
