@@ -21,7 +21,8 @@ Failing tests
        at this level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed
        gives 94 (RMS error 9.5 Hz).
    * - ``acq.strong_xcorr``
-     - A 60 dB-Hz satellite leaks into PRN 14, which is reported. The cross-correlation check
+     - A 60 dB-Hz satellite leaks into PRN 14, which is reported (PRN 15 as well, since the check and
+       the table reads take a few more cycles and the snapshot starts on another sample). The cross-correlation check
        predicts the leak from a clean replica at exactly the frequency difference, and at T = 10 ms
        the leak's code phase moves with a few hertz of frequency error, so the prediction lands 407
        samples from the observed leak and the PRN is not demoted.
@@ -137,6 +138,13 @@ Weaknesses and untested paths
    * - Dual-port SRAM read of the word being written
      - The IHP dual-port macros leave it undefined, while the wrapper's model returns the old word. No
        design reads the word it writes in the same cycle (FFT delay lines, power RAM and FIFOs).
+   * - Abort during a running capture
+     - The snapshot cancel releases only a capture that is still armed. A capture that has started
+       runs to its end, so a search started after such an abort can wait up to 10 ms for the snapshot.
+   * - Snapshot cancel in the real writer
+     - The cancel of ``mrl_fe_snap_ctrl`` is covered by its proofs and by a simulation assertion, but
+       no simulation test drives it. ``acq.snap_cancel`` runs against the bench's capture model,
+       and no top-level test aborts a search while a capture is armed.
    * - Resampler
      - One output in 128 sums 7 inputs instead of 8, so its amplitude is about 1/8 lower. The
        divide-by-4 scaling assumes noise-dominated input.

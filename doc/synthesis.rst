@@ -56,8 +56,8 @@ Two settings depart from the defaults:
   internal assertion in ``fsm_extract`` for this design, and the hierarchical flow runs the FSM pass
   without the ``SYNTH_ARGS`` options. State registers therefore keep the encoding of the RTL.
 * ``SYNTH_MEMORY_MAX_BITS`` is 16,384 instead of 4,096. The FFT twiddle tables (512 × 31 bits each)
-  are constant and become logic. The same limit admits two flop arrays that would otherwise be
-  refused, which are listed under the open issues below.
+  are constant and become logic. The same limit admits the flop array that is listed under the
+  open issues below, which would otherwise be refused.
 
 Constraints
 -----------
@@ -306,16 +306,120 @@ Each entry below comes from the buffered timing. No other endpoint has a setup s
      - The state decode selects the peek PRN (``o_issue_peek_prn``), the result table returns the
        frequency through a 32-way read, ``refine_freq`` adds the refine step, and the operand
        multiplexer feeds the first stage of ``mrl_acq_mul``. All of it is in one cycle.
-     - Register the ``i_a`` operand of ``u_drift`` in ``mrl_acq_ctrl``, or make the frequency peek
-       of ``mrl_acq_results`` a registered port like ``o_read``.
+     - Cut since this run. The operand is registered in ``mrl_acq_ctrl`` and the table is an SRAM.
+       ``make synth-acq`` measures the result, but the full design has not been synthesized again.
    * - ``i_paddr`` to ``o_prdata`` (0.885 ns, 32 tight endpoints)
      - The APB address decodes and selects the read data in ``mrl_csr`` with no register between
        the two ports, so the path gets only the 4.887 ns left between the input and output budgets.
      - Register the read data and take one wait state through ``o_pready``.
 
-Outside timing, ``mrl_loop`` keeps its channel state in a 16 × 667 flop array (10,672 bits) and
-``mrl_acq_results`` keeps its table in a 32 × 251 flop array (8,032 bits). Both are above the
-4,096-bit limit of the flow and pass only because of the raised ``SYNTH_MEMORY_MAX_BITS``.
+Outside timing, ``mrl_loop`` keeps its channel state in a 16 × 667 flop array (10,672 bits), which
+is above the 4,096-bit limit of the flow and passes only because of the raised
+``SYNTH_MEMORY_MAX_BITS``. The acquisition result table has moved into an SRAM macro since the run
+above (see the acquisition engine section).
 
 Hold at the macro inputs fails by up to 0.728 ns before clock tree synthesis (for example
 ``A_DIN`` of the ``u_acq.u_spectrum`` code RAM), as explained above.
+
+Acquisition engine alone
+------------------------
+
+``make synth-acq`` runs the same three steps on ``mrl_acq`` alone and writes into
+``build/synth_acq``::
+
+   make synth-acq
+
+``syn/acq.mk`` includes ``syn/config.mk`` and changes only the top module and the file list
+(``rtl/acq/mrl_acq.f``). The clock and the port budgets come from ``syn/constraint.sdc``, so the
+ports of ``mrl_acq`` get the budgets of chip ports.
+
+The table compares two runs of ``make synth-acq`` on 20 December 2026 with the same scripts, both on
+8 cores shared with other jobs. The first run used the RTL with the result table in flops and the drift multiplier fed
+without a register. The second used the RTL with the result table in SRAM, the registered drift
+operand, the registered peek port and the snapshot cancel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 20
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, every module of ``mrl_acq`` (macros counted as cells)
+     - 339,571
+     - 261,835
+   * - Cells of ``mrl_acq_results``
+     - 82,154
+     - 4,100
+   * - Flops (``sg13g2_dfrbpq_1``)
+     - 27,236
+     - 19,831
+   * - SRAM macros
+     - 17
+     - 25
+   * - Cell and macro area
+     - 7.27 mm²
+     - 6.56 mm²
+   * - Worst setup slack, as mapped
+     - −295.380 ns
+     - 2.133 ns
+   * - Worst setup slack after buffering
+     - −0.966 ns
+     - 2.034 ns
+   * - Total negative setup slack after buffering
+     - −13.360 ns
+     - 0
+   * - Failing setup endpoints after buffering
+     - 29
+     - 0
+   * - Setup endpoints under 1.222 ns after buffering
+     - 51
+     - 0
+   * - Flow synthesis time
+     - 25 min 7 s
+     - 19 min 16 s
+
+Before, every failing endpoint ran from ``u_ctrl/state_r`` into ``u_ctrl/u_drift/low_r`` and
+``high_r``. The drift operand is now a register in ``mrl_acq_ctrl``, and the frequency comes from a
+kept entry instead of a 32-way read. A run between the two, without the register after the RAM on
+the peek port, failed by 0.399 ns at 144 endpoints after buffering, all of them from the data
+output of the result RAM through the strongest-PRN comparison of ``mrl_acq_xcorr``. The peek port
+has been registered since, and no endpoint of ``mrl_acq`` is now under 1.222 ns after buffering.
+The worst endpoint is ``u_feed/pending_tag_r``. Hold at the macro inputs fails by up to 0.728 ns
+before clock tree synthesis in both runs, as in the full design.
+
+Flop arrays
+-----------
+
+No array in ``rtl/acq`` or ``rtl/fe`` above 1,024 bits is kept in flops. The largest that remain are
+listed below. Each is below the 1,408 bits of the smallest IHP macro, and each is read or shifted
+at one entry per cycle next to the logic that uses it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 40
+
+   * - Array
+     - Bits
+     - Use
+   * - Fold queue of ``mrl_acq_feed`` (I and Q)
+     - 2 × 4 × 8 × 14 = 896
+     - Four groups of eight folded points ahead of the forward engine
+   * - Tag line of ``mrl_acq_power``
+     - 5 × 79 = 395
+     - Tag of each accumulator pipeline stage
+   * - Tag queues (``mrl_acq_tag_fifo``, two instances)
+     - 4 × 79 = 316 each
+     - Tags beside the forward and inverse engines
+   * - Peak list of ``mrl_acq_peak``
+     - 6 × 44 = 264
+     - Sorted list compared with every power point
+   * - Read stage tags of ``mrl_acq_feed``
+     - 3 × 79 = 237
+     - Tag of each snapshot read stage
+   * - Kept entries of ``mrl_acq_results``
+     - 4 × 251 + 32
+     - Register, handover and peek entries, the peek output register and the issue frequency
+
+The snapshot (2,560 × 64), the code buffer, the reorder buffer, the accumulator and the result table
+are SRAM macros.

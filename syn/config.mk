@@ -20,7 +20,7 @@ export SYNTH_MINIMUM_KEEP_SIZE = 2000
 export SYNTH_CANONICALIZE_TCL = $(MRL_SYN_DIR)/canonicalize.tcl
 
 # Let the FFT twiddle ROMs (512 x 31) through as logic. This also admits the loop channel state
-# (16 x 667) and the acquisition result table (32 x 251), which are flop arrays above 4,096 bits.
+# (16 x 667), a flop array above 4,096 bits.
 export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Every IHP SRAM macro the wrappers can pick
