@@ -142,6 +142,19 @@ fixed at its cause unless the last column says it is open.
      - Severity
      - Fix
      - Covered by
+   * - With the result table in one RAM read port, the register port and the handover port could
+       move to different PRNs in the same cycle, and only one of them can read.
+     - low
+     - The register port reads first, and the handover port shares its read when the PRN is the
+       same or reads in the next cycle. Both PRNs come from register writes, so at the top level
+       they never move together.
+     - ``acq.result_ports``
+   * - The cross-correlation check compared a peeked entry straight from the result RAM, whose
+       5.3 ns clock-to-output left the path 0.399 ns short after buffering.
+     - medium
+     - The peek is registered after the RAM and shown two cycles after it is named. The check and
+       the decision stage wait for it.
+     - ``make synth-acq``, every ``acq`` test with exact entries
    * - An abort during a long integration left the next capture armed up to 11 ms ahead, and a
        search started at once waited for that capture to start and finish.
      - medium
