@@ -24,6 +24,7 @@ Port                      Dir   Type or width    Description
 ``o_snap_capture``        out   1                Capture request to ``mrl_fe``
 ``o_snap_start_index``    out   64               First sample of the capture
 ``o_snap_ms``             out   4                Capture length L in ms
+``o_snap_cancel``         out   1                Releases the requested capture after an abort
 ``i_snap_refused``        in    1                The request was refused
 ``i_snap_busy``           in    1                A capture is armed or running
 ``i_snap_done``           in    1                The capture is complete
@@ -33,13 +34,29 @@ Port                      Dir   Type or width    Description
 ``o_snap_rd_addr``        out   12               Snapshot word address
 ``i_snap_rd_data``        in    64               Word read in the previous cycle
 ``i_result_prn``          in    5                PRN index (PRN minus one) of the register read port
-``o_result``              out   ``acq_result_t`` Entry of ``i_result_prn``, one cycle later
+``o_result``              out   ``acq_result_t`` Entry of ``i_result_prn`` in the previous cycle
 ``i_ffe_result_prn``      in    5                PRN index of the handover read port
-``o_ffe_result``          out   ``acq_result_t`` Entry of ``i_ffe_result_prn``, one cycle later
+``o_ffe_result``          out   ``acq_result_t`` Entry of ``i_ffe_result_prn``, see the result table reads
 ========================= ===== ================ ====================================================
 
 The types are defined in ``mrl_acq_pkg``. The register fields that drive ``i_cfg`` and show
 ``o_status`` and the result entries are given in the acquisition register section.
+
+Result table reads
+------------------
+
+The result table is held in a dual-port SRAM with one write port and one read port. The register
+port and the handover port each keep a copy of the entry they show, so the RAM is read only when
+``i_result_prn`` or ``i_ffe_result_prn`` changes. ``o_result`` in cycle c + 1 is the entry of
+``i_result_prn`` as it stands after every write up to and including cycle c, and the same holds for
+``o_ffe_result``. This latency of one cycle holds during a search too, because a change of either
+PRN takes the RAM read port before the search does. The handover port waits a second cycle only
+when ``i_result_prn`` moves to a different PRN in the same cycle. In ``mrl_top`` both PRNs are set
+by register writes, so they never change in the same cycle.
+
+When a write of an entry and a read of the same entry meet in one cycle, the write comes first and
+the read returns the new entry. An entry that has not been written since the last start reads as
+all zeros.
 
 Search sequence
 ---------------
@@ -296,6 +313,12 @@ and ``refined`` is set only where phase 2 finished (and, with ``xcorr_enable`` s
 whole check finished). An abort before the capture is accepted
 ends the search at once. ``o_done`` pulses when the pipeline is empty, and ``aborted`` is set in the
 status until the next start.
+
+An abort taken while a capture has been requested and is not yet done (the wait after the first
+capture request, or after the request of a long-integration capture) raises ``o_snap_cancel`` for
+one cycle, in the cycle after the abort leaves that wait. A capture that is still armed is then
+released, so a search started at once captures without waiting for the old start sample. A capture
+that has already started runs to its end, and the next search waits for it as for any busy snapshot.
 
 Timing
 ------

@@ -16,7 +16,9 @@ Modules
 Module                   Function
 ======================== ==================================================================
 ``mrl_acq``              Top level, the two ``mrl_fft`` engines, tag queues and drain control
-``mrl_acq_ctrl``         Capture and read lock, job issue, best cell, ratio test, phase 2
+``mrl_acq_ctrl``         Search sequencer: capture and read lock, job issue, phase 2, status
+``mrl_acq_capture``      Capture start index, long-integration captures and code drift
+``mrl_acq_decide``       Cell decisions: best cell, ratio test, table write, drain count
 ``mrl_acq_xcorr``        Cross-correlation check: strong PRNs, replica cells, demotion
 ``mrl_acq_feed``         Snapshot reads, carrier wipe and fold, code replica, forward input
 ``mrl_acq_code_gen``     G1 and G2 at 2.048 Msps
@@ -25,7 +27,7 @@ Module                   Function
 ``mrl_acq_reorder``      Reorder ping-pong buffer and the inverse pre-shift
 ``mrl_acq_power``        Power, exponent alignment, accumulator and neighbour reads
 ``mrl_acq_peak``         Six-entry sorted list for the peak and the second peak
-``mrl_acq_results``      Result table with two registered read ports
+``mrl_acq_results``      Result table in one dual-port SRAM, shared by four read ports
 ``mrl_acq_tag_fifo``     Tag queue beside each engine
 ``mrl_acq_mul``          Signed multiplier split over two register stages
 ======================== ==================================================================
@@ -91,6 +93,32 @@ cycles and are decided by a small state machine: a strict comparison of exponent
 two-stage product for the ratio test, and one table write per PRN and phase. The sequencer counts
 cells from issue to decision, and a phase ends when that count is zero and the engines have
 drained (the engines are flushed only between transforms).
+
+Result table
+------------
+
+The 32 entries of 251 bits are placed in one ``mrl_ram_2p`` (32 × 251, eight 2P 64 × 32 macros in
+synthesis) with a 32-bit valid vector in flops beside it. Writes use the write port and never wait.
+The single read port serves four users, each of which keeps the entry it shows and reads the RAM
+only when its PRN changes. When two users need the RAM in one cycle, the higher one in this table
+reads first.
+
+=========== ===================================================================================
+User        What it keeps
+=========== ===================================================================================
+register    the entry on ``o_result``
+handover    the entry on ``o_ffe_result``, sharing a register read of the same PRN
+peek        the entry named by the decision stage or the cross-correlation check
+issue       the frequency of the PRN being issued in phase 2, the new measurement and the check
+=========== ===================================================================================
+
+Each user also takes every write to its PRN directly from the write port, so it never shows stale
+data and the RAM is never asked to read the word it writes in the same cycle. The peek user is
+registered after the RAM, because the 2P macro needs about 5.3 ns from clock to output at the slow
+corner and the check compares the entry at once. It therefore shows an entry two cycles after the
+entry is named. The check scans the table one PRN a cycle through the peek user and holds its scan
+in a cycle when ``o_peek_ready`` is low. The decision stage waits for ``o_peek_fresh``, and a job that needs the issue frequency waits
+for ``o_issue_ready``. A lost cycle therefore changes only the timing of a search, never its results.
 
 Assertions and proofs
 ---------------------

@@ -18,6 +18,7 @@ module mrl_acq
     output logic                                 o_snap_capture,
     output sample_index_t                        o_snap_start_index,
     output logic                     [      3:0] o_snap_ms,
+    output logic                                 o_snap_cancel,
     input  logic                                 i_snap_refused,
     input  logic                                 i_snap_busy,
     input  logic                                 i_snap_done,
@@ -100,6 +101,9 @@ module mrl_acq
   acq_result_t                   table_write_entry;
   logic        [      PRN_W-1:0] issue_peek_prn;
   logic signed [     FREQ_W-1:0] issue_frequency;
+  logic                          issue_ready;
+  logic                          peek_ready;
+  logic                          peek_fresh;
   logic        [      PRN_W-1:0] decide_peek_prn;
   acq_result_t                   decide_peek;
 
@@ -117,6 +121,7 @@ module mrl_acq
       .o_snap_capture     (o_snap_capture),
       .o_snap_start_index (o_snap_start_index),
       .o_snap_ms          (o_snap_ms),
+      .o_snap_cancel      (o_snap_cancel),
       .i_snap_refused     (i_snap_refused),
       .i_snap_busy        (i_snap_busy),
       .i_snap_done        (i_snap_done),
@@ -142,7 +147,10 @@ module mrl_acq
       .o_write_entry      (table_write_entry),
       .o_issue_peek_prn   (issue_peek_prn),
       .i_issue_frequency  (issue_frequency),
+      .i_issue_ready      (issue_ready),
       .o_decide_peek_prn  (decide_peek_prn),
+      .i_peek_ready       (peek_ready),
+      .i_peek_fresh       (peek_fresh),
       .i_decide_peek      (decide_peek)
   );
 
@@ -307,20 +315,23 @@ module mrl_acq
       && inverse_points_r == '0 && forward_tags_empty && inverse_tags_empty;
 
   mrl_acq_results u_results (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_clear         (table_clear),
-      .i_write         (table_write),
-      .i_write_prn     (table_write_prn),
-      .i_write_entry   (table_write_entry),
-      .i_peek_prn      (issue_peek_prn),
-      .o_peek_frequency(issue_frequency),
-      .i_peek2_prn     (decide_peek_prn),
-      .o_peek2         (decide_peek),
-      .i_read_prn      (i_result_prn),
-      .o_read          (o_result),
-      .i_ffe_read_prn  (i_ffe_result_prn),
-      .o_ffe_read      (o_ffe_result)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (table_clear),
+      .i_write          (table_write),
+      .i_write_prn      (table_write_prn),
+      .i_write_entry    (table_write_entry),
+      .i_issue_prn      (issue_peek_prn),
+      .o_issue_frequency(issue_frequency),
+      .o_issue_ready    (issue_ready),
+      .i_peek_prn       (decide_peek_prn),
+      .o_peek_ready     (peek_ready),
+      .o_peek           (decide_peek),
+      .o_peek_fresh     (peek_fresh),
+      .i_read_prn       (i_result_prn),
+      .o_read           (o_result),
+      .i_ffe_read_prn   (i_ffe_result_prn),
+      .o_ffe_read       (o_ffe_result)
   );
 
 `ifndef SYNTHESIS
