@@ -54,3 +54,12 @@ synth-fft:
 	  || { echo "fft: synthesis FAILED, see $(FFT_SYNTH)/flow.log"; \
 	       grep -E 'ERROR|Error' $(FFT_SYNTH)/flow.log | head -20; exit 1; }
 	@python3 dv/fft/synth_cells.py $(FFT_SYNTH)/flow/reports/ihp-sg13g2/mrl_fft/base/synth_stat.txt
+	@mkdir -p $(FFT_SYNTH)/timing
+	@echo "fft: OpenROAD repair_design and slow corner timing (log $(FFT_SYNTH)/timing.log)"
+	@export PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
+	  MRL_NETLIST=$(FFT_SYNTH)/flow/results/ihp-sg13g2/mrl_fft/base/1_2_yosys.v MRL_REPORTS=$(FFT_SYNTH)/timing; \
+	  openroad -no_splash -exit dv/fft/synth_timing.tcl > $(FFT_SYNTH)/timing.log 2>&1 \
+	  || { echo "fft: timing FAILED, see $(FFT_SYNTH)/timing.log"; exit 1; }
+	@grep '^fft:' $(FFT_SYNTH)/timing.log
+	@grep -q 'carry-save registers' $(FFT_SYNTH)/timing.log \
+	  || { echo "fft: timing FAILED, no path into the carry-save registers"; exit 1; }

@@ -30,56 +30,63 @@ module mrl_fft_twiddle_mult
   localparam int TWIDDLE_W = TWIDDLE_MAG_W + 1;
   localparam int PRODUCT_W = DATA_W + TWIDDLE_W + 2;
   localparam int DIGITS = (TWIDDLE_W + 1) / 2;
-  localparam int SELECT_W = DATA_W + 1;
-  localparam int ROWS = 2 * (DIGITS + 1) + 1;
+  localparam int FACTOR_W = DATA_W + 1;
+  localparam int SELECT_W = FACTOR_W + 1;
   localparam int SUM_W = DATA_W + 2;
+  localparam int COMMON_ROWS = DIGITS + 2;
+  localparam int PART_ROWS = DIGITS + 3;
+  localparam int SCALE_ROWS = TWIDDLE_MAG_W + 1;
   localparam bit EIGHTH = LOG2_GROUP == TWIDDLE_LOG2_GROUP_MIN;
+  localparam int TREES = EIGHTH ? 2 : 3;
+  localparam int TREE_ROWS = EIGHTH ? SCALE_ROWS : PART_ROWS;
   localparam int ROUNDED_W = PRODUCT_W - TWIDDLE_FRAC;
   localparam logic signed [ROUNDED_W-1:0] DATA_MIN = -(ROUNDED_W'(1) <<< (DATA_W - 1));
   localparam logic signed [ROUNDED_W-1:0] DATA_MAX = (ROUNDED_W'(1) <<< (DATA_W - 1)) - 1;
-  localparam logic [PRODUCT_W-1:0] ROW_BIAS = row_bias();
 
-  logic        [   LOG2_POINTS-1:0] position_r;
-  logic        [   LOG2_POINTS-1:0] position;
-  logic        [               1:0] quarter;
-  logic        [      OFFSET_W-1:0] offset;
-  logic        [      OFFSET_W+1:0] group_exponent;
-  logic        [    EXPONENT_W-1:0] exponent;
-  logic        [               2:0] octant;
-  logic        [OCTANT_INDEX_W-1:0] octant_index;
-  logic                             diagonal;
-  logic        [ TABLE_INDEX_W-1:0] table_index;
-  logic        [ TWIDDLE_MAG_W-1:0] table_cos;
-  logic        [ TWIDDLE_MAG_W-1:0] table_sin;
-  logic signed [     TWIDDLE_W-1:0] base_cos;
-  logic signed [     TWIDDLE_W-1:0] base_sin;
-  logic signed [     TWIDDLE_W-1:0] twiddle_cos;
-  logic signed [     TWIDDLE_W-1:0] twiddle_sin;
-  logic signed [     TWIDDLE_W-1:0] conjugate_sin;
+  logic        [   LOG2_POINTS-1:0]                               position_r;
+  logic        [   LOG2_POINTS-1:0]                               position;
+  logic        [               1:0]                               quarter;
+  logic        [      OFFSET_W-1:0]                               offset;
+  logic        [      OFFSET_W+1:0]                               group_exponent;
+  logic        [    EXPONENT_W-1:0]                               exponent;
+  logic        [               2:0]                               octant;
+  logic        [OCTANT_INDEX_W-1:0]                               octant_index;
+  logic                                                           diagonal;
+  logic        [ TABLE_INDEX_W-1:0]                               table_index;
+  logic        [ TWIDDLE_MAG_W-1:0]                               table_cos;
+  logic        [ TWIDDLE_MAG_W-1:0]                               table_sin;
+  logic signed [     TWIDDLE_W-1:0]                               base_cos;
+  logic signed [     TWIDDLE_W-1:0]                               base_sin;
+  logic signed [     TWIDDLE_W-1:0]                               twiddle_cos;
+  logic signed [     TWIDDLE_W-1:0]                               twiddle_sin;
+  logic signed [     TWIDDLE_W-1:0]                               conjugate_sin;
 
   // Pipeline registers
-  logic                             valid_r        [4];
-  logic                             first_r        [4];
-  logic                             inverse_r      [4];
-  logic signed [        DATA_W-1:0] index_re_r;
-  logic signed [        DATA_W-1:0] index_im_r;
-  logic        [               2:0] octant_r;
-  logic                             diagonal_r;
-  logic        [ TABLE_INDEX_W-1:0] table_index_r;
-  logic        [     PRODUCT_W-1:0] re_sum_r;
-  logic        [     PRODUCT_W-1:0] re_carry_r;
-  logic        [     PRODUCT_W-1:0] im_sum_r;
-  logic        [     PRODUCT_W-1:0] im_carry_r;
-  logic signed [     PRODUCT_W-1:0] product_re;
-  logic signed [     PRODUCT_W-1:0] product_im;
-  logic signed [     ROUNDED_W-1:0] rounded_re;
-  logic signed [     ROUNDED_W-1:0] rounded_im;
-  logic                             saturate_re;
-  logic                             saturate_im;
+  logic                                                           valid_r        [4];
+  logic                                                           first_r        [4];
+  logic                                                           inverse_r      [4];
+  logic signed [        DATA_W-1:0]                               index_re_r;
+  logic signed [        DATA_W-1:0]                               index_im_r;
+  logic        [               2:0]                               octant_r;
+  logic                                                           diagonal_r;
+  logic        [ TABLE_INDEX_W-1:0]                               table_index_r;
+  logic        [     PRODUCT_W-1:0]                               re_sum_r;
+  logic        [     PRODUCT_W-1:0]                               re_carry_r;
+  logic        [     PRODUCT_W-1:0]                               im_sum_r;
+  logic        [     PRODUCT_W-1:0]                               im_carry_r;
+  logic        [         TREES-1:0][TREE_ROWS-1:0][PRODUCT_W-1:0] tree_rows;
+  logic        [         TREES-1:0][PRODUCT_W-1:0]                tree_sum;
+  logic        [         TREES-1:0][PRODUCT_W-1:0]                tree_carry;
+  logic signed [     PRODUCT_W-1:0]                               product_re;
+  logic signed [     PRODUCT_W-1:0]                               product_im;
+  logic signed [     ROUNDED_W-1:0]                               rounded_re;
+  logic signed [     ROUNDED_W-1:0]                               rounded_im;
+  logic                                                           saturate_re;
+  logic                                                           saturate_im;
 
   // Radix-4 Booth rows of x times t, negated on request, and a last row of the negation ones
   function automatic logic [DIGITS:0][PRODUCT_W-1:0] booth_rows(
-      logic signed [DATA_W-1:0] x, logic signed [TWIDDLE_W-1:0] t, logic negate);
+      logic signed [FACTOR_W-1:0] x, logic signed [TWIDDLE_W-1:0] t, logic negate);
     logic [DIGITS:0][PRODUCT_W-1:0] rows;
     logic [2*DIGITS:0] recoded;
     logic [2:0] digit;
@@ -106,23 +113,22 @@ module mrl_fft_twiddle_mult
     return rows;
   endfunction
 
-  // Rounding half up, less the offset of every flipped sign bit
+  // Rounding half up, less the offset of every flipped sign bit in the rows of both products
   function automatic logic [PRODUCT_W-1:0] row_bias();
     logic [PRODUCT_W-1:0] bias;
     bias = PRODUCT_W'(1) << (TWIDDLE_FRAC - 1);
     for (int k = 0; k < DIGITS; k++) begin
-      bias = bias - (PRODUCT_W'(2) << (DATA_W + 2 * k));
+      bias = bias - (PRODUCT_W'(2) << (SELECT_W - 1 + 2 * k));
     end
     return bias;
   endfunction
 
   // Rows of value times the 45 degree twiddle, or times 2^15 off the diagonal. A row that is off
   // keeps its inverted sign bit, so the offset in SCALE_BIAS holds either way.
-  function automatic logic [ROWS-1:0][PRODUCT_W-1:0] scale_rows(logic signed [SUM_W-1:0] value,
-                                                                logic on_diagonal);
-    logic [ROWS-1:0][PRODUCT_W-1:0] rows;
+  function automatic logic [TWIDDLE_MAG_W-1:0][PRODUCT_W-1:0] scale_rows(
+      logic signed [SUM_W-1:0] value, logic on_diagonal);
+    logic [TWIDDLE_MAG_W-1:0][PRODUCT_W-1:0] rows;
     logic enable;
-    rows = '0;
     for (int k = 0; k < TWIDDLE_MAG_W; k++) begin
       enable  = on_diagonal ? TWIDDLE_DIAGONAL[k] : k == TWIDDLE_FRAC;
       rows[k] = PRODUCT_W'({~(enable && value[SUM_W-1]), enable ? value[SUM_W-2:0] : '0}) << k;
@@ -139,6 +145,39 @@ module mrl_fft_twiddle_mult
     return bias;
   endfunction
 
+  // Size the adder trees, and count the rows left after each level of full adders
+  function automatic int tree_size(int tree);
+    if (EIGHTH) begin
+      return SCALE_ROWS;
+    end
+    return tree == 0 ? COMMON_ROWS : PART_ROWS;
+  endfunction
+
+  function automatic int reduced(int count);
+    return 2 * (count / 3) + count % 3;
+  endfunction
+
+  function automatic int rows_at(int size, int level);
+    int count;
+    count = size;
+    for (int k = 0; k < level; k++) begin
+      count = reduced(count);
+    end
+    return count;
+  endfunction
+
+  function automatic int level_count(int size);
+    int count;
+    int levels;
+    count  = size;
+    levels = 0;
+    while (count > 2) begin
+      count  = reduced(count);
+      levels = levels + 1;
+    end
+    return levels;
+  endfunction
+
   // Take an operand with the sign of a twiddle part, or zero
   function automatic logic signed [SUM_W-1:0] signed_operand(logic signed [DATA_W-1:0] value,
                                                              logic signed [TWIDDLE_W-1:0] part);
@@ -146,40 +185,6 @@ module mrl_fft_twiddle_mult
       return '0;
     end
     return part < 0 ? -SUM_W'(value) : SUM_W'(value);
-  endfunction
-
-  // Reduce the rows to a sum word and a carry word with full adders
-  function automatic logic [1:0][PRODUCT_W-1:0] compress(logic [ROWS-1:0][PRODUCT_W-1:0] rows);
-    logic [ROWS-1:0][PRODUCT_W-1:0] work;
-    logic [ROWS-1:0][PRODUCT_W-1:0] next;
-    int count;
-    int used;
-    work  = rows;
-    count = ROWS;
-    for (int level = 0; level < ROWS; level++) begin
-      if (count > 2) begin
-        next = '0;
-        used = 0;
-        for (int k = 0; k < ROWS; k += 3) begin
-          if (k + 2 < count) begin
-            next[used] = work[k] ^ work[k+1] ^ work[k+2];
-            next[used+1] = ((work[k] & work[k+1]) | (work[k] & work[k+2]) |
-                            (work[k+1] & work[k+2])) << 1;
-            used += 2;
-          end else if (k < count) begin
-            next[used] = work[k];
-            used += 1;
-            if (k + 1 < count) begin
-              next[used] = work[k+1];
-              used += 1;
-            end
-          end
-        end
-        work  = next;
-        count = used;
-      end
-    end
-    return work[1:0];
   endfunction
 
   // Track the input position
@@ -331,44 +336,103 @@ module mrl_fft_twiddle_mult
       end
     end
 
-    // Compress each scaled sum into carry-save form, the first half of the multiply
+    // Scale each sum in a tree of its own
+    assign tree_rows[0] = (TREE_ROWS * PRODUCT_W)'({
+      SCALE_BIAS, scale_rows(sum_re_r, scale_diagonal_r)
+    });
+    assign tree_rows[1] = (TREE_ROWS * PRODUCT_W)'({
+      SCALE_BIAS, scale_rows(sum_im_r, scale_diagonal_r)
+    });
+
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
-        {re_carry_r, re_sum_r} <= compress(
-            scale_rows(sum_re_r, scale_diagonal_r) | {SCALE_BIAS, {(ROWS - 1) * PRODUCT_W{1'b0}}}
-        );
-        {im_carry_r, im_sum_r} <= compress(
-            scale_rows(sum_im_r, scale_diagonal_r) | {SCALE_BIAS, {(ROWS - 1) * PRODUCT_W{1'b0}}}
-        );
+        re_sum_r   <= tree_sum[0];
+        re_carry_r <= tree_carry[0];
+        im_sum_r   <= tree_sum[1];
+        im_carry_r <= tree_carry[1];
       end
     end
   end else begin : g_general
-    logic signed [   DATA_W-1:0] a_r;
-    logic signed [   DATA_W-1:0] b_r;
+    localparam logic [PRODUCT_W-1:0] ROW_BIAS = row_bias();
+
+    logic signed [ FACTOR_W-1:0] a_r;
+    logic signed [ FACTOR_W-1:0] b_r;
+    logic signed [ FACTOR_W-1:0] sum_r;
     logic signed [TWIDDLE_W-1:0] cos_r;
-    logic signed [TWIDDLE_W-1:0] sin_r;
+    logic signed [TWIDDLE_W-1:0] minus_r;
+    logic signed [TWIDDLE_W-1:0] plus_r;
 
-    // Register the operands and the twiddle, conjugated for an inverse
+    // Register the operands, their sum and the twiddle sums, conjugated for an inverse. With
+    // (a + jb)(c - js), the parts are re = c(a + b) - b(c - s) and im = c(a + b) - a(c + s), which
+    // takes three products instead of four. Both twiddle sums stay within ±46,341.
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
-        a_r   <= index_re_r;
-        b_r   <= index_im_r;
-        cos_r <= twiddle_cos;
-        sin_r <= conjugate_sin;
+        a_r     <= FACTOR_W'(index_re_r);
+        b_r     <= FACTOR_W'(index_im_r);
+        sum_r   <= FACTOR_W'(index_re_r) + FACTOR_W'(index_im_r);
+        cos_r   <= twiddle_cos;
+        minus_r <= twiddle_cos - conjugate_sin;
+        plus_r  <= twiddle_cos + conjugate_sin;
       end
     end
 
-    // Compress both products of each part into carry-save form, the first half of the multiply
+    // Reduce the shared product in the first tree, then each part with its own product
+    assign tree_rows[0] = (TREE_ROWS * PRODUCT_W)'({ROW_BIAS, booth_rows(sum_r, cos_r, 1'b0)});
+    assign tree_rows[1] = (TREE_ROWS * PRODUCT_W)'({
+      tree_carry[0], tree_sum[0], booth_rows(b_r, minus_r, 1'b1)
+    });
+    assign tree_rows[2] = (TREE_ROWS * PRODUCT_W)'({
+      tree_carry[0], tree_sum[0], booth_rows(a_r, plus_r, 1'b1)
+    });
+
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
-        {re_carry_r, re_sum_r} <= compress(
-            {ROW_BIAS, booth_rows(a_r, cos_r, 1'b0), booth_rows(b_r, sin_r, 1'b0)}
-        );
-        {im_carry_r, im_sum_r} <= compress(
-            {ROW_BIAS, booth_rows(b_r, cos_r, 1'b0), booth_rows(a_r, sin_r, 1'b1)}
-        );
+        re_sum_r   <= tree_sum[1];
+        re_carry_r <= tree_carry[1];
+        im_sum_r   <= tree_sum[2];
+        im_carry_r <= tree_carry[2];
       end
     end
+  end
+
+  // Add each group of three rows into a sum row and a carry row, and pass the rest on
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_tree
+    localparam int SIZE = tree_size(tree);
+    localparam int LEVELS = level_count(SIZE);
+
+    logic [LEVELS:0][TREE_ROWS-1:0][PRODUCT_W-1:0] level_rows;
+
+    assign level_rows[0] = tree_rows[tree];
+
+    for (genvar level = 0; level < LEVELS; level++) begin : g_level
+      localparam int COUNT = rows_at(SIZE, level);
+      localparam int GROUPS = COUNT / 3;
+      localparam int LEFT = COUNT - 3 * GROUPS;
+      localparam int NEXT = reduced(COUNT);
+
+      for (genvar group = 0; group < GROUPS; group++) begin : g_adder
+        logic [PRODUCT_W-1:0] x;
+        logic [PRODUCT_W-1:0] y;
+        logic [PRODUCT_W-1:0] z;
+
+        assign x = level_rows[level][3*group];
+        assign y = level_rows[level][3*group+1];
+        assign z = level_rows[level][3*group+2];
+        assign level_rows[level+1][2*group] = x ^ y ^ z;
+        assign level_rows[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+      end
+
+      for (genvar row = 0; row < LEFT; row++) begin : g_pass
+        assign level_rows[level+1][2*GROUPS+row] = level_rows[level][3*GROUPS+row];
+      end
+
+      for (genvar row = NEXT; row < TREE_ROWS; row++) begin : g_unused
+        assign level_rows[level+1][row] = '0;
+      end
+    end
+
+    assign tree_sum[tree]   = level_rows[LEVELS][0];
+    assign tree_carry[tree] = level_rows[LEVELS][1];
   end
 
   // Add the two words of (a + jb)(cos - j sin), then round and limit
