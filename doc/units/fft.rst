@@ -19,7 +19,6 @@ Module                     Contents
 ``mrl_fft_butterfly``      position counter, ∓j rotation, butterfly with halving, output tags
 ``mrl_fft_delay``          delay line, in flip-flops below 64 points and in a 2P RAM from 64 up
 ``mrl_fft_twiddle_mult``   twiddle exponent, octant table lookup, four-stage complex multiply
-``mrl_fft_compress``       carry-save adder tree of the twiddle products
 ``mrl_fft_twiddle_pkg``    octant tables per group, from ``scripts/gen_fft_twiddle.py``
 ========================== =========================================================================
 
@@ -95,15 +94,18 @@ The multiplier has four register stages:
    sum a + b, the cosine c and the twiddle sums c − s and c + s are registered.
 3. The parts are formed as re = c(a + b) − b(c − s) and im = c(a + b) − a(c + s), which takes
    three products instead of four. Each twiddle factor is recoded in radix-4 Booth digits, so a
-   product has 9 rows. A carry-save tree of full adders (``mrl_fft_compress``) reduces the rows of
+   product has 9 rows. A carry-save tree of full adders (generate block ``g_tree``) reduces the rows of
    c(a + b) and a constant row to two words, and a second tree adds the rows of each part's own
-   product. The sum and carry words of both parts are registered.
-4. The two words of each part are added, and the result is rounded and limited to 16 bits.
+   product. The bits of both words below the rounding point are added at once, and only their
+   carry is registered with the upper 17 bits of each word.
+4. The upper words and the carry are added, which gives the rounded part, and the result is
+   limited to 16 bits.
 
 The multiply is therefore split over two register stages, as the 81.84 MHz clock requires. The
 rows drop their sign extension. Each row has its sign bit inverted, and the constant row
 subtracts the offset that this adds to every row and also carries the rounding term 2^14. Every
-step is exact modulo 2^35, so the result is the same as that of a plain multiply.
+step is exact modulo 2^32, which holds every part, so the result is the same as that of a plain
+multiply.
 
 The multiplier of an 8-point group (the last one at L = 11) takes a shorter path. Each twiddle
 part there is 0, ±2^15 or ±23,170, and both parts have the same size. Stage 2 registers the sums of

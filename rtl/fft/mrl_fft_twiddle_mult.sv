@@ -28,7 +28,9 @@ module mrl_fft_twiddle_mult
   localparam int OFFSET_W = LOG2_GROUP - 2;
   localparam int TABLE_INDEX_W = LOG2_GROUP > 3 ? LOG2_GROUP - 3 : 1;
   localparam int TWIDDLE_W = TWIDDLE_MAG_W + 1;
-  localparam int PRODUCT_W = DATA_W + TWIDDLE_W + 2;
+  // A part is at most 2^15 times 46,341 in size, so the rows are summed modulo 2^32 and carry
+  // nothing above that
+  localparam int PRODUCT_W = DATA_W + TWIDDLE_W - 1;
   localparam int DIGITS = (TWIDDLE_W + 1) / 2;
   localparam int FACTOR_W = DATA_W + 1;
   localparam int SELECT_W = FACTOR_W + 1;
@@ -70,15 +72,21 @@ module mrl_fft_twiddle_mult
   logic        [               2:0]                               octant_r;
   logic                                                           diagonal_r;
   logic        [ TABLE_INDEX_W-1:0]                               table_index_r;
-  logic        [     PRODUCT_W-1:0]                               re_sum_r;
-  logic        [     PRODUCT_W-1:0]                               re_carry_r;
-  logic        [     PRODUCT_W-1:0]                               im_sum_r;
-  logic        [     PRODUCT_W-1:0]                               im_carry_r;
+  logic        [     PRODUCT_W-1:0]                               re_sum;
+  logic        [     PRODUCT_W-1:0]                               re_carry;
+  logic        [     PRODUCT_W-1:0]                               im_sum;
+  logic        [     PRODUCT_W-1:0]                               im_carry;
+  logic        [    TWIDDLE_FRAC:0]                               re_low;
+  logic        [    TWIDDLE_FRAC:0]                               im_low;
+  logic        [     ROUNDED_W-1:0]                               re_sum_r;
+  logic        [     ROUNDED_W-1:0]                               re_carry_r;
+  logic                                                           re_round_r;
+  logic        [     ROUNDED_W-1:0]                               im_sum_r;
+  logic        [     ROUNDED_W-1:0]                               im_carry_r;
+  logic                                                           im_round_r;
   logic        [         TREES-1:0][TREE_ROWS-1:0][PRODUCT_W-1:0] tree_rows;
   logic        [         TREES-1:0][PRODUCT_W-1:0]                tree_sum;
   logic        [         TREES-1:0][PRODUCT_W-1:0]                tree_carry;
-  logic signed [     PRODUCT_W-1:0]                               product_re;
-  logic signed [     PRODUCT_W-1:0]                               product_im;
   logic signed [     ROUNDED_W-1:0]                               rounded_re;
   logic signed [     ROUNDED_W-1:0]                               rounded_im;
   logic                                                           saturate_re;
@@ -344,14 +352,10 @@ module mrl_fft_twiddle_mult
       SCALE_BIAS, scale_rows(sum_im_r, scale_diagonal_r)
     });
 
-    always_ff @(posedge i_clk) begin
-      if (i_advance) begin
-        re_sum_r   <= tree_sum[0];
-        re_carry_r <= tree_carry[0];
-        im_sum_r   <= tree_sum[1];
-        im_carry_r <= tree_carry[1];
-      end
-    end
+    assign re_sum = tree_sum[0];
+    assign re_carry = tree_carry[0];
+    assign im_sum = tree_sum[1];
+    assign im_carry = tree_carry[1];
   end else begin : g_general
     localparam logic [PRODUCT_W-1:0] ROW_BIAS = row_bias();
 
@@ -385,14 +389,10 @@ module mrl_fft_twiddle_mult
       tree_carry[0], tree_sum[0], booth_rows(a_r, plus_r, 1'b1)
     });
 
-    always_ff @(posedge i_clk) begin
-      if (i_advance) begin
-        re_sum_r   <= tree_sum[1];
-        re_carry_r <= tree_carry[1];
-        im_sum_r   <= tree_sum[2];
-        im_carry_r <= tree_carry[2];
-      end
-    end
+    assign re_sum = tree_sum[1];
+    assign re_carry = tree_carry[1];
+    assign im_sum = tree_sum[2];
+    assign im_carry = tree_carry[2];
   end
 
   // Add each group of three rows into a sum row and a carry row, and pass the rest on
@@ -435,11 +435,24 @@ module mrl_fft_twiddle_mult
     assign tree_carry[tree] = level_rows[LEVELS][1];
   end
 
-  // Add the two words of (a + jb)(cos - j sin), then round and limit
-  assign product_re  = re_sum_r + re_carry_r;
-  assign product_im  = im_sum_r + im_carry_r;
-  assign rounded_re  = ROUNDED_W'(product_re >>> TWIDDLE_FRAC);
-  assign rounded_im  = ROUNDED_W'(product_im >>> TWIDDLE_FRAC);
+  // Add the bits below the rounding point and keep their carry with the upper words
+  assign re_low = {1'b0, re_sum[TWIDDLE_FRAC-1:0]} + {1'b0, re_carry[TWIDDLE_FRAC-1:0]};
+  assign im_low = {1'b0, im_sum[TWIDDLE_FRAC-1:0]} + {1'b0, im_carry[TWIDDLE_FRAC-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      re_sum_r   <= re_sum[PRODUCT_W-1:TWIDDLE_FRAC];
+      re_carry_r <= re_carry[PRODUCT_W-1:TWIDDLE_FRAC];
+      re_round_r <= re_low[TWIDDLE_FRAC];
+      im_sum_r   <= im_sum[PRODUCT_W-1:TWIDDLE_FRAC];
+      im_carry_r <= im_carry[PRODUCT_W-1:TWIDDLE_FRAC];
+      im_round_r <= im_low[TWIDDLE_FRAC];
+    end
+  end
+
+  // Add the upper words of (a + jb)(cos - j sin), which gives the rounded part, then limit
+  assign rounded_re  = re_sum_r + re_carry_r + ROUNDED_W'(re_round_r);
+  assign rounded_im  = im_sum_r + im_carry_r + ROUNDED_W'(im_round_r);
   assign saturate_re = rounded_re > DATA_MAX || rounded_re < DATA_MIN;
   assign saturate_im = rounded_im > DATA_MAX || rounded_im < DATA_MIN;
 
