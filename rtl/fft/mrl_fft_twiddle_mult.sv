@@ -61,7 +61,6 @@ module mrl_fft_twiddle_mult
   logic signed [     TWIDDLE_W-1:0]                               base_sin;
   logic signed [     TWIDDLE_W-1:0]                               twiddle_cos;
   logic signed [     TWIDDLE_W-1:0]                               twiddle_sin;
-  logic signed [     TWIDDLE_W-1:0]                               conjugate_sin;
 
   // Pipeline registers
   logic                                                           valid_r        [4];
@@ -315,22 +314,22 @@ module mrl_fft_twiddle_mult
     endcase
   end
 
-  assign conjugate_sin = inverse_r[0] ? -twiddle_sin : twiddle_sin;
-
   if (EIGHTH) begin : g_eighth
     localparam logic [PRODUCT_W-1:0] SCALE_BIAS = scale_bias();
 
-    logic signed [SUM_W-1:0] cos_a;
-    logic signed [SUM_W-1:0] cos_b;
-    logic signed [SUM_W-1:0] sin_a;
-    logic signed [SUM_W-1:0] sin_b;
-    logic signed [SUM_W-1:0] sum_re_r;
-    logic signed [SUM_W-1:0] sum_im_r;
-    logic                    scale_diagonal_r;
+    logic signed [    SUM_W-1:0] cos_a;
+    logic signed [    SUM_W-1:0] cos_b;
+    logic signed [    SUM_W-1:0] sin_a;
+    logic signed [    SUM_W-1:0] sin_b;
+    logic signed [    SUM_W-1:0] sum_re_r;
+    logic signed [    SUM_W-1:0] sum_im_r;
+    logic                        scale_diagonal_r;
+    logic signed [TWIDDLE_W-1:0] conjugate_sin;
 
     // Every twiddle of an 8-point group is a multiple of 45 degrees, so each part is 0, ±2^15 or
     // ±TWIDDLE_DIAGONAL, and both parts have the same size. The operands are summed by sign first,
     // which leaves one multiply by a constant for each output part.
+    assign conjugate_sin = inverse_r[0] ? -twiddle_sin : twiddle_sin;
     assign cos_a = signed_operand(index_re_r, twiddle_cos);
     assign cos_b = signed_operand(index_im_r, twiddle_cos);
     assign sin_a = signed_operand(index_re_r, conjugate_sin);
@@ -365,18 +364,24 @@ module mrl_fft_twiddle_mult
     logic signed [TWIDDLE_W-1:0] cos_r;
     logic signed [TWIDDLE_W-1:0] minus_r;
     logic signed [TWIDDLE_W-1:0] plus_r;
+    logic signed [TWIDDLE_W-1:0] difference;
+    logic signed [TWIDDLE_W-1:0] total;
 
-    // Register the operands, their sum and the twiddle sums, conjugated for an inverse. With
-    // (a + jb)(c - js), the parts are re = c(a + b) - b(c - s) and im = c(a + b) - a(c + s), which
-    // takes three products instead of four. Both twiddle sums stay within ±46,341.
+    // Form the twiddle sums. Conjugating for an inverse only swaps them, so no negation is needed.
+    assign difference = twiddle_cos - twiddle_sin;
+    assign total = twiddle_cos + twiddle_sin;
+
+    // Register the operands, their sum and the twiddle sums. With (a + jb)(c - js), the parts are
+    // re = c(a + b) - b(c - s) and im = c(a + b) - a(c + s), which takes three products instead of
+    // four. Both twiddle sums stay within ±46,341.
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
         a_r     <= FACTOR_W'(index_re_r);
         b_r     <= FACTOR_W'(index_im_r);
         sum_r   <= FACTOR_W'(index_re_r) + FACTOR_W'(index_im_r);
         cos_r   <= twiddle_cos;
-        minus_r <= twiddle_cos - conjugate_sin;
-        plus_r  <= twiddle_cos + conjugate_sin;
+        minus_r <= inverse_r[0] ? total : difference;
+        plus_r  <= inverse_r[0] ? difference : total;
       end
     end
 
