@@ -61,7 +61,9 @@ limit of two waivers. The others need a new test or an equivalence proof.
        cross-correlation check is reached only with exponents far apart, which no test produces.
    * - ``mutants.19``
      - Survives ``fft.*``. The reset value of the transform direction is replaced by the first point
-       of every transform, so it is likely equivalent, but no proof has been run.
+       of every transform. Before that it reaches only flush points, whose direction tags and data
+       never become valid outputs, so it is likely equivalent. No proof has been run, because it
+       needs a miter with the input rules as assumptions and an invariant over the delay lines.
    * - ``mutants.29``
      - Survives ``top.*``. No test reads ``TIME_CYCLE_HI`` after reset before any ``TIME_CYCLE_LO``
        read, which is the only way to see the reset value of its holding register.

@@ -55,9 +55,9 @@ Two settings depart from the defaults:
 * ``syn/canonicalize.tcl`` sets ``fsm_encoding`` to ``none`` on every wire. Yosys 0.69 stops on an
   internal assertion in ``fsm_extract`` for this design, and the hierarchical flow runs the FSM pass
   without the ``SYNTH_ARGS`` options. State registers therefore keep the encoding of the RTL.
-* ``SYNTH_MEMORY_MAX_BITS`` is 16,384 instead of 4,096. The FFT twiddle tables (512 × 31 bits each)
-  are constant and become logic. The same limit admits two flop arrays that would otherwise be
-  refused, which are listed under the open issues below.
+* ``SYNTH_MEMORY_MAX_BITS`` is 16,384 instead of 4,096. The FFT twiddle tables no longer need it
+  (see FFT unit below). The limit admits two flop arrays that would otherwise be refused, which are
+  listed under the open issues below.
 
 Constraints
 -----------
@@ -160,8 +160,8 @@ Cells by unit (local cells of every module under each top-level instance, macros
      - 744,084
      - 80,278
 
-Every flop is ``sg13g2_dfrbpq_1``. The ten FFT twiddle multipliers alone hold about 125,000 cells,
-most of them in their constant tables.
+Every flop is ``sg13g2_dfrbpq_1``. The ten FFT twiddle multipliers alone held about 125,000 cells
+in this run. Most of them were the products, not the constant tables (see FFT unit below).
 
 SRAM macros:
 
@@ -319,3 +319,108 @@ Outside timing, ``mrl_loop`` keeps its channel state in a 16 × 667 flop array (
 
 Hold at the macro inputs fails by up to 0.728 ns before clock tree synthesis (for example
 ``A_DIN`` of the ``u_acq.u_spectrum`` code RAM), as explained above.
+
+FFT unit
+--------
+
+``mrl_fft`` at L = 11 can be synthesized alone, which is how the FFT figures are measured. You run
+it with::
+
+   make synth-fft
+
+The target runs the synthesis step of the OpenROAD flow with ``dv/fft/synth.mk``. That file takes
+``syn/config.mk`` and replaces the top (``mrl_fft``), the file list (``rtl/fft/mrl_fft.f``), the
+constraints (``dv/fft/synth.sdc``, with the clock and port budgets of the full design) and the
+memory limit, which is the stock 4,096 bits. The target prints the cells of every module that the
+flow keeps, then buffers the netlist and times it at the slow corner with
+``dv/fft/synth_timing.tcl``. Everything goes into ``build/synth-fft``, and the flow skips its
+synthesis step while the sources are unchanged.
+
+Each table below compares two runs of the same flow step. The first column is from the sources
+before the twiddle tables were sized per stage, where every multiplier held the 2,048-point octant
+and formed four products. That run needed ``SYNTH_MEMORY_MAX_BITS=16384`` on the command line,
+because its 512 × 31 bit tables are over the stock limit. The second column is from the current
+sources with the stock limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15
+
+   * - Twiddle multiplier
+     - Group
+     - Cells before
+     - Cells now
+   * - ``g_stage[1].g_mult.u_mult``
+     - 2,048
+     - 13,527
+     - 9,208
+   * - ``g_stage[3].g_mult.u_mult``
+     - 512
+     - 12,879
+     - 8,172
+   * - ``g_stage[5].g_mult.u_mult``
+     - 128
+     - 12,386
+     - 7,128
+   * - ``g_stage[7].g_mult.u_mult``
+     - 32
+     - 12,128
+     - 7,091
+   * - ``g_stage[9].g_mult.u_mult``
+     - 8
+     - 11,092
+     - 2,830
+   * - All five
+     -
+     - 62,012
+     - 34,429
+   * - ``mrl_fft`` with every submodule
+     -
+     - 84,559
+     - 57,152
+
+Sizing the tables per stage alone brought the five multipliers to 62,112 cells in a run between the
+two, so the tables were never the bulk of them. The products are. The multiplier now takes three
+Booth-recoded products in carry-save form, and the 8-point group a single constant product, as the
+FFT unit chapter describes. ``mrl_acq`` holds two instances of the same ``mrl_fft``, so the twiddle
+multipliers of both transforms come to about 68,858 cells. That figure is twice the unit figure,
+not a run of the full design, and ABC varies by a few hundred cells per module from one change to
+the next.
+
+The flow's memory report for the unit lists no inferred memory over 4,096 bits. The largest is the
+cosine table of the 2,048-point group (256 × 16 bits, exactly the limit), and the next the sine
+table beside it (256 × 15 bits).
+
+Apart from the constant tables, every array in ``rtl/fft`` over 1,024 bits is in a 2P macro. The
+flip-flop arrays that remain are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Array
+     - Size
+     - Reason it stays in flip-flops
+   * - Delay lines of stages 5 to 10 (L = 11)
+     - 32, 16, 8, 4, 2 and 1 words of 32 bits, 2,016 bits in all
+     - None is over 1,024 bits, which ``mrl_ram_2p`` keeps in flip-flops, and the smallest 2P macro
+       has 64 words. The lines cannot share one macro, because each one is read and written on
+       every advance.
+   * - Tags of each twiddle multiplier
+     - 3 × 4 bits
+     - Pipeline tags (valid, first, inverse) that move on every advance.
+
+The unit after buffering:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Figure
+     - Value
+   * - Worst setup slack (from the 1024-word delay line RAM to its output register)
+     - 4.469 ns
+   * - Worst setup slack into the carry-save registers of the twiddle products
+     - 5.579 ns
+   * - Flip-flops
+     - 4,221

@@ -115,22 +115,27 @@ or 2^15 with shifted rows in a carry-save tree.
 Timing and area
 ---------------
 
-The unit at L = 11 was synthesized with Yosys to the IHP SG13G2 slow library (1.08 V, 125 °C) and
-timed with OpenROAD after fan-out repair, without placement or wire parasitics. The input and output
-delays were 2.4 ns against the 12.219 ns clock. The result is an estimate and not a sign-off run.
+``make synth-fft`` synthesizes the unit at L = 11 with the settings of the full design flow,
+buffers it with ``repair_design -pre_placement`` and times it at the slow corner (1.08 V, 125 °C)
+without placement or wire parasitics. The port budgets are those of the full design. The figures
+below are from that target and are an estimate, not a sign-off run.
 
-============================== ========================================================
-Item                           Result
-============================== ========================================================
-Worst setup slack              +4.28 ns, from ``i_flush`` through the advance enable tree
-Next path                      +4.29 ns, from the 1024-word RAM to its output register
-Standard-cell area             about 0.80 mm² (61,500 cells, 4,620 flip-flops)
-SRAM macros                    five 2P macros, about 0.66 mm²
-============================== ========================================================
+=========================================== ==================================================
+Item                                        Result
+=========================================== ==================================================
+Worst setup slack                           +4.47 ns, from the 1024-word RAM to its output
+                                            register
+Worst setup slack into the twiddle products +5.58 ns, through the advance enable tree
+Cells                                       57,152, of which 4,221 are flip-flops
+Twiddle multipliers                         34,429 cells
+Standard-cell area                          about 0.75 mm²
+SRAM macros                                 five 2P macros, about 0.66 mm²
+=========================================== ==================================================
 
-The advance enable reaches about 4,600 flip-flops and the five macros, so the estimate assumes that
-the feeding unit drives ``i_valid`` and ``i_flush`` from registers. The twiddle lookup has a register stage of its own, so the table decode never shares a
-cycle with the exponent and the octant fold.
+The advance enable reaches about 4,200 flip-flops and the five macros, so the estimate assumes that
+the feeding unit drives ``i_valid`` and ``i_flush`` from registers. The twiddle lookup has a
+register stage of its own, so the table decode never shares a cycle with the exponent and the
+octant fold.
 
 Assertions
 ----------

@@ -101,8 +101,8 @@ module mrl_fft_twiddle_mult
     logic negative;
     recoded = {(2 * DIGITS)'(t), 1'b0};
     rows[DIGITS] = '0;
-    for (int k = 0; k < DIGITS; k++) begin
-      digit = recoded[2*k+:3];
+    for (int row = 0; row < DIGITS; row++) begin
+      digit = recoded[2*row+:3];
       case (digit)
         3'b001, 3'b010, 3'b101, 3'b110: select = SELECT_W'(x);
         3'b011, 3'b100: select = {x, 1'b0};
@@ -114,8 +114,8 @@ module mrl_fft_twiddle_mult
       end
 
       // Flip the sign bit instead of extending it, and let ROW_BIAS take back the offset
-      rows[k] = PRODUCT_W'({~select[SELECT_W-1], select[SELECT_W-2:0]}) << (2 * k);
-      rows[DIGITS][2*k] = negative;
+      rows[row] = PRODUCT_W'({~select[SELECT_W-1], select[SELECT_W-2:0]}) << (2 * row);
+      rows[DIGITS][2*row] = negative;
     end
     return rows;
   endfunction
@@ -124,8 +124,8 @@ module mrl_fft_twiddle_mult
   function automatic logic [PRODUCT_W-1:0] row_bias();
     logic [PRODUCT_W-1:0] bias;
     bias = PRODUCT_W'(1) << (TWIDDLE_FRAC - 1);
-    for (int k = 0; k < DIGITS; k++) begin
-      bias = bias - (PRODUCT_W'(2) << (SELECT_W - 1 + 2 * k));
+    for (int row = 0; row < DIGITS; row++) begin
+      bias = bias - (PRODUCT_W'(2) << (SELECT_W - 1 + 2 * row));
     end
     return bias;
   endfunction
@@ -136,9 +136,9 @@ module mrl_fft_twiddle_mult
       logic signed [SUM_W-1:0] value, logic on_diagonal);
     logic [TWIDDLE_MAG_W-1:0][PRODUCT_W-1:0] rows;
     logic enable;
-    for (int k = 0; k < TWIDDLE_MAG_W; k++) begin
-      enable  = on_diagonal ? TWIDDLE_DIAGONAL[k] : k == TWIDDLE_FRAC;
-      rows[k] = PRODUCT_W'({~(enable && value[SUM_W-1]), enable ? value[SUM_W-2:0] : '0}) << k;
+    for (int row = 0; row < TWIDDLE_MAG_W; row++) begin
+      enable = on_diagonal ? TWIDDLE_DIAGONAL[row] : row == TWIDDLE_FRAC;
+      rows[row] = PRODUCT_W'({~(enable && value[SUM_W-1]), enable ? value[SUM_W-2:0] : '0}) << row;
     end
     return rows;
   endfunction
@@ -146,8 +146,8 @@ module mrl_fft_twiddle_mult
   function automatic logic [PRODUCT_W-1:0] scale_bias();
     logic [PRODUCT_W-1:0] bias;
     bias = PRODUCT_W'(1) << (TWIDDLE_FRAC - 1);
-    for (int k = 0; k < TWIDDLE_MAG_W; k++) begin
-      bias = bias - (PRODUCT_W'(1) << (SUM_W - 1 + k));
+    for (int row = 0; row < TWIDDLE_MAG_W; row++) begin
+      bias = bias - (PRODUCT_W'(1) << (SUM_W - 1 + row));
     end
     return bias;
   endfunction
@@ -167,7 +167,7 @@ module mrl_fft_twiddle_mult
   function automatic int rows_at(int size, int level);
     int count;
     count = size;
-    for (int k = 0; k < level; k++) begin
+    for (int step = 0; step < level; step++) begin
       count = reduced(count);
     end
     return count;
