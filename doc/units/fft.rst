@@ -90,14 +90,15 @@ refused by the flow.
 The multiplier has four register stages:
 
 1. The table index, the 45 degree flag and the octant are registered with the operands.
-2. The table value is unfolded by octant and the sine negated for an inverse. The operands, their
-   sum a + b, the cosine c and the twiddle sums c − s and c + s are registered.
+2. The table value is unfolded by octant. The operands, their sum a + b, the cosine c and the
+   twiddle sums c − s and c + s are registered. An inverse swaps the two sums, which conjugates
+   the twiddle without a negation.
 3. The parts are formed as re = c(a + b) − b(c − s) and im = c(a + b) − a(c + s), which takes
    three products instead of four. Each twiddle factor is recoded in radix-4 Booth digits, so a
-   product has 9 rows. A carry-save tree of full adders (generate block ``g_tree``) reduces the rows of
-   c(a + b) and a constant row to two words, and a second tree adds the rows of each part's own
-   product. The bits of both words below the rounding point are added at once, and only their
-   carry is registered with the upper 17 bits of each word.
+   product has 9 rows. A carry-save tree of full adders (generate block ``g_tree``) reduces the
+   rows of c(a + b) and a constant row to two words, and a second tree adds the rows of each
+   part's own product. The bits of both words below the rounding point are added at once, and
+   only their carry is registered with the upper 17 bits of each word.
 4. The upper words and the carry are added, which gives the rounded part, and the result is
    limited to 16 bits.
 
@@ -108,9 +109,9 @@ step is exact modulo 2^32, which holds every part, so the result is the same as 
 multiply.
 
 The multiplier of an 8-point group (the last one at L = 11) takes a shorter path. Each twiddle
-part there is 0, ±2^15 or ±23,170, and both parts have the same size. Stage 2 registers the sums of
-the operands taken with the signs of the twiddle parts, and stage 3 multiplies each sum by 23,170
-or 2^15 with shifted rows in a carry-save tree.
+part there is 0, ±2^15 or ±23,170, and both parts have the same size. Stage 2 registers the sums
+of the operands taken with the signs of the twiddle parts, and stage 3 multiplies each sum by
+23,170 or 2^15 with shifted rows in a carry-save tree.
 
 Timing and area
 ---------------
