@@ -168,6 +168,14 @@ Weaknesses and untested paths
      - The loop bench checks bit sync, data bits and their end sample indices for dumps of 1, 2, 4,
        5, 10 and 20 ms. The sample-level runs through the whole block (``e2e.cold_start``) cover one
        dump length.
+   * - FFT twiddle tables of 256 and 1,024 points
+     - Generated like the others, but no bench instance has a stage of those groups (L = 8 or 10), so
+       ``cosine_256``, ``sine_256``, ``cosine_1024`` and ``sine_1024`` are not simulated.
+   * - Clock period given to ABC
+     - The flow reads the period for ABC only from ``set clk_period`` or a numeric ``-period``.
+       ``syn/constraint.sdc`` and ``dv/fft/synth.sdc`` use ``set clock_period``, so ABC maps with a
+       period of 0. A trial on one twiddle multiplier datapath with the period given gave the same
+       cell count. The full design was not tried.
    * - Leak prediction after a long search
      - A long search measures every detected PRN again on a fresh capture before the
        cross-correlation check, but each PRN on its own capture, so the strong PRN's code phase can
