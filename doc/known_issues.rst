@@ -62,7 +62,9 @@ limit of two waivers. The others need a new test or an equivalence proof.
        cross-correlation check is reached only with exponents far apart, which no test produces.
    * - ``mutants.19``
      - Survives ``fft.*``. The reset value of the transform direction is replaced by the first point
-       of every transform, so it is likely equivalent, but no proof has been run.
+       of every transform. Before that it reaches only flush points, whose direction tags and data
+       never become valid outputs, so it is likely equivalent. No proof has been run, because it
+       needs a miter with the input rules as assumptions and an invariant over the delay lines.
 
 Missed or unmeasured targets
 ----------------------------
@@ -173,6 +175,14 @@ Weaknesses and untested paths
      - ``LOOP_CH_LOCK_SUM`` and ``LOOP_CH_CN0_SUM`` are printed by the end-to-end bench but compared
        with nothing at the top level, because the top-level bench has no model of the loop
        arithmetic.
+   * - FFT twiddle tables of 256 and 1,024 points
+     - Generated like the others, but no bench instance has a stage of those groups (L = 8 or 10), so
+       ``cosine_256``, ``sine_256``, ``cosine_1024`` and ``sine_1024`` are not simulated.
+   * - Clock period given to ABC
+     - The flow reads the period for ABC only from ``set clk_period`` or a numeric ``-period``.
+       ``syn/constraint.sdc`` and ``dv/fft/synth.sdc`` use ``set clock_period``, so ABC maps with a
+       period of 0. A trial on one twiddle multiplier datapath with the period given gave the same
+       cell count. The full design was not tried.
    * - Leak prediction after a long search
      - A long search measures every detected PRN again on a fresh capture before the
        cross-correlation check, but each PRN on its own capture, so the strong PRN's code phase can

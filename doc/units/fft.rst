@@ -90,37 +90,53 @@ refused by the flow.
 The multiplier has four register stages:
 
 1. The table index, the 45 degree flag and the octant are registered with the operands.
-2. The table value is unfolded by octant and the sine negated for an inverse. The operands and the
-   twiddle are registered.
-3. The twiddle parts are recoded in radix-4 Booth digits, so each 16 × 17 product has 9 rows.
-   The 18 rows of each output part, one row of negation ones per product and a constant row are
-   reduced by full adders to a sum word and a carry word, which are registered.
-4. The two words are added, and the result is rounded and limited to 16 bits.
+2. The table value is unfolded by octant. The operands, their sum a + b, the cosine c and the
+   twiddle sums c − s and c + s are registered. An inverse swaps the two sums, which conjugates
+   the twiddle without a negation.
+3. The parts are formed as re = c(a + b) − b(c − s) and im = c(a + b) − a(c + s), which takes
+   three products instead of four. Each twiddle factor is recoded in radix-4 Booth digits, so a
+   product has 9 rows. A carry-save tree of full adders (generate block ``g_tree``) reduces the
+   rows of c(a + b) and a constant row to two words, and a second tree adds the rows of each
+   part's own product. The bits of both words below the rounding point are added at once, and
+   only their carry is registered with the upper 17 bits of each word.
+4. The upper words and the carry are added, which gives the rounded part, and the result is
+   limited to 16 bits.
 
 The multiply is therefore split over two register stages, as the 81.84 MHz clock requires. The
 rows drop their sign extension. Each row has its sign bit inverted, and the constant row
-subtracts the 2^16 offset that this adds to every row, and also carries the rounding term 2^14.
-Every step is exact modulo 2^35, so the result is the same as that of a plain multiply.
+subtracts the offset that this adds to every row and also carries the rounding term 2^14. Every
+step is exact modulo 2^32, which holds every part, so the result is the same as that of a plain
+multiply.
+
+The multiplier of an 8-point group (the last one at L = 11) takes a shorter path. Each twiddle
+part there is 0, ±2^15 or ±23,170, and both parts have the same size. Stage 2 registers the sums
+of the operands taken with the signs of the twiddle parts, and stage 3 multiplies each sum by
+23,170 or 2^15 with shifted rows in a carry-save tree.
 
 Timing and area
 ---------------
 
-The unit at L = 11 was synthesized with Yosys to the IHP SG13G2 slow library (1.08 V, 125 °C) and
-timed with OpenROAD after fan-out repair, without placement or wire parasitics. The input and output
-delays were 2.4 ns against the 12.219 ns clock. The result is an estimate and not a sign-off run.
+``make synth-fft`` synthesizes the unit at L = 11 with the settings of the full design flow,
+buffers it with ``repair_design -pre_placement`` and times it at the slow corner (1.08 V, 125 °C)
+without placement or wire parasitics. The port budgets are those of the full design. The figures
+below are from that target and are an estimate, not a sign-off run.
 
-============================== ========================================================
-Item                           Result
-============================== ========================================================
-Worst setup slack              +4.28 ns, from ``i_flush`` through the advance enable tree
-Next path                      +4.29 ns, from the 1024-word RAM to its output register
-Standard-cell area             about 0.80 mm² (61,500 cells, 4,620 flip-flops)
-SRAM macros                    five 2P macros, about 0.66 mm²
-============================== ========================================================
+=========================================== ==================================================
+Item                                        Result
+=========================================== ==================================================
+Worst setup slack                           +4.47 ns, from the 1024-word RAM to its output
+                                            register
+Worst setup slack into the twiddle products +5.58 ns, through the advance enable tree
+Cells                                       57,152, of which 4,221 are flip-flops
+Twiddle multipliers                         34,429 cells
+Standard-cell area                          about 0.75 mm²
+SRAM macros                                 five 2P macros, about 0.66 mm²
+=========================================== ==================================================
 
-The advance enable reaches about 4,600 flip-flops and the five macros, so the estimate assumes that
-the feeding unit drives ``i_valid`` and ``i_flush`` from registers. The twiddle lookup has a register stage of its own, so the table decode never shares a
-cycle with the exponent and the octant fold.
+The advance enable reaches about 4,200 flip-flops and the five macros, so the estimate assumes that
+the feeding unit drives ``i_valid`` and ``i_flush`` from registers. The twiddle lookup has a
+register stage of its own, so the table decode never shares a cycle with the exponent and the
+octant fold.
 
 Assertions
 ----------

@@ -28,58 +28,72 @@ module mrl_fft_twiddle_mult
   localparam int OFFSET_W = LOG2_GROUP - 2;
   localparam int TABLE_INDEX_W = LOG2_GROUP > 3 ? LOG2_GROUP - 3 : 1;
   localparam int TWIDDLE_W = TWIDDLE_MAG_W + 1;
-  localparam int PRODUCT_W = DATA_W + TWIDDLE_W + 2;
+  // A part is at most 2^15 times 46,341 in size, so the rows are summed modulo 2^32 and carry
+  // nothing above that
+  localparam int PRODUCT_W = DATA_W + TWIDDLE_W - 1;
   localparam int DIGITS = (TWIDDLE_W + 1) / 2;
-  localparam int SELECT_W = DATA_W + 1;
-  localparam int ROWS = 2 * (DIGITS + 1) + 1;
+  localparam int FACTOR_W = DATA_W + 1;
+  localparam int SELECT_W = FACTOR_W + 1;
   localparam int SUM_W = DATA_W + 2;
+  localparam int COMMON_ROWS = DIGITS + 2;
+  localparam int PART_ROWS = DIGITS + 3;
+  localparam int SCALE_ROWS = TWIDDLE_MAG_W + 1;
   localparam bit EIGHTH = LOG2_GROUP == TWIDDLE_LOG2_GROUP_MIN;
+  localparam int TREES = EIGHTH ? 2 : 3;
+  localparam int TREE_ROWS = EIGHTH ? SCALE_ROWS : PART_ROWS;
   localparam int ROUNDED_W = PRODUCT_W - TWIDDLE_FRAC;
   localparam logic signed [ROUNDED_W-1:0] DATA_MIN = -(ROUNDED_W'(1) <<< (DATA_W - 1));
   localparam logic signed [ROUNDED_W-1:0] DATA_MAX = (ROUNDED_W'(1) <<< (DATA_W - 1)) - 1;
-  localparam logic [PRODUCT_W-1:0] ROW_BIAS = row_bias();
 
-  logic        [   LOG2_POINTS-1:0] position_r;
-  logic        [   LOG2_POINTS-1:0] position;
-  logic        [               1:0] quarter;
-  logic        [      OFFSET_W-1:0] offset;
-  logic        [      OFFSET_W+1:0] group_exponent;
-  logic        [    EXPONENT_W-1:0] exponent;
-  logic        [               2:0] octant;
-  logic        [OCTANT_INDEX_W-1:0] octant_index;
-  logic                             diagonal;
-  logic        [ TABLE_INDEX_W-1:0] table_index;
-  logic        [ TWIDDLE_MAG_W-1:0] table_cos;
-  logic        [ TWIDDLE_MAG_W-1:0] table_sin;
-  logic signed [     TWIDDLE_W-1:0] base_cos;
-  logic signed [     TWIDDLE_W-1:0] base_sin;
-  logic signed [     TWIDDLE_W-1:0] twiddle_cos;
-  logic signed [     TWIDDLE_W-1:0] twiddle_sin;
-  logic signed [     TWIDDLE_W-1:0] conjugate_sin;
+  logic        [   LOG2_POINTS-1:0]                               position_r;
+  logic        [   LOG2_POINTS-1:0]                               position;
+  logic        [               1:0]                               quarter;
+  logic        [      OFFSET_W-1:0]                               offset;
+  logic        [      OFFSET_W+1:0]                               group_exponent;
+  logic        [    EXPONENT_W-1:0]                               exponent;
+  logic        [               2:0]                               octant;
+  logic        [OCTANT_INDEX_W-1:0]                               octant_index;
+  logic                                                           diagonal;
+  logic        [ TABLE_INDEX_W-1:0]                               table_index;
+  logic        [ TWIDDLE_MAG_W-1:0]                               table_cos;
+  logic        [ TWIDDLE_MAG_W-1:0]                               table_sin;
+  logic signed [     TWIDDLE_W-1:0]                               base_cos;
+  logic signed [     TWIDDLE_W-1:0]                               base_sin;
+  logic signed [     TWIDDLE_W-1:0]                               twiddle_cos;
+  logic signed [     TWIDDLE_W-1:0]                               twiddle_sin;
 
   // Pipeline registers
-  logic                             valid_r        [4];
-  logic                             first_r        [4];
-  logic                             inverse_r      [4];
-  logic signed [        DATA_W-1:0] index_re_r;
-  logic signed [        DATA_W-1:0] index_im_r;
-  logic        [               2:0] octant_r;
-  logic                             diagonal_r;
-  logic        [ TABLE_INDEX_W-1:0] table_index_r;
-  logic        [     PRODUCT_W-1:0] re_sum_r;
-  logic        [     PRODUCT_W-1:0] re_carry_r;
-  logic        [     PRODUCT_W-1:0] im_sum_r;
-  logic        [     PRODUCT_W-1:0] im_carry_r;
-  logic signed [     PRODUCT_W-1:0] product_re;
-  logic signed [     PRODUCT_W-1:0] product_im;
-  logic signed [     ROUNDED_W-1:0] rounded_re;
-  logic signed [     ROUNDED_W-1:0] rounded_im;
-  logic                             saturate_re;
-  logic                             saturate_im;
+  logic                                                           valid_r        [4];
+  logic                                                           first_r        [4];
+  logic                                                           inverse_r      [4];
+  logic signed [        DATA_W-1:0]                               index_re_r;
+  logic signed [        DATA_W-1:0]                               index_im_r;
+  logic        [               2:0]                               octant_r;
+  logic                                                           diagonal_r;
+  logic        [ TABLE_INDEX_W-1:0]                               table_index_r;
+  logic        [     PRODUCT_W-1:0]                               re_sum;
+  logic        [     PRODUCT_W-1:0]                               re_carry;
+  logic        [     PRODUCT_W-1:0]                               im_sum;
+  logic        [     PRODUCT_W-1:0]                               im_carry;
+  logic        [    TWIDDLE_FRAC:0]                               re_low;
+  logic        [    TWIDDLE_FRAC:0]                               im_low;
+  logic        [     ROUNDED_W-1:0]                               re_sum_r;
+  logic        [     ROUNDED_W-1:0]                               re_carry_r;
+  logic                                                           re_round_r;
+  logic        [     ROUNDED_W-1:0]                               im_sum_r;
+  logic        [     ROUNDED_W-1:0]                               im_carry_r;
+  logic                                                           im_round_r;
+  logic        [         TREES-1:0][TREE_ROWS-1:0][PRODUCT_W-1:0] tree_rows;
+  logic        [         TREES-1:0][PRODUCT_W-1:0]                tree_sum;
+  logic        [         TREES-1:0][PRODUCT_W-1:0]                tree_carry;
+  logic signed [     ROUNDED_W-1:0]                               rounded_re;
+  logic signed [     ROUNDED_W-1:0]                               rounded_im;
+  logic                                                           saturate_re;
+  logic                                                           saturate_im;
 
   // Radix-4 Booth rows of x times t, negated on request, and a last row of the negation ones
   function automatic logic [DIGITS:0][PRODUCT_W-1:0] booth_rows(
-      logic signed [DATA_W-1:0] x, logic signed [TWIDDLE_W-1:0] t, logic negate);
+      logic signed [FACTOR_W-1:0] x, logic signed [TWIDDLE_W-1:0] t, logic negate);
     logic [DIGITS:0][PRODUCT_W-1:0] rows;
     logic [2*DIGITS:0] recoded;
     logic [2:0] digit;
@@ -87,8 +101,8 @@ module mrl_fft_twiddle_mult
     logic negative;
     recoded = {(2 * DIGITS)'(t), 1'b0};
     rows[DIGITS] = '0;
-    for (int k = 0; k < DIGITS; k++) begin
-      digit = recoded[2*k+:3];
+    for (int row = 0; row < DIGITS; row++) begin
+      digit = recoded[2*row+:3];
       case (digit)
         3'b001, 3'b010, 3'b101, 3'b110: select = SELECT_W'(x);
         3'b011, 3'b100: select = {x, 1'b0};
@@ -100,32 +114,31 @@ module mrl_fft_twiddle_mult
       end
 
       // Flip the sign bit instead of extending it, and let ROW_BIAS take back the offset
-      rows[k] = PRODUCT_W'({~select[SELECT_W-1], select[SELECT_W-2:0]}) << (2 * k);
-      rows[DIGITS][2*k] = negative;
+      rows[row] = PRODUCT_W'({~select[SELECT_W-1], select[SELECT_W-2:0]}) << (2 * row);
+      rows[DIGITS][2*row] = negative;
     end
     return rows;
   endfunction
 
-  // Rounding half up, less the offset of every flipped sign bit
+  // Rounding half up, less the offset of every flipped sign bit in the rows of both products
   function automatic logic [PRODUCT_W-1:0] row_bias();
     logic [PRODUCT_W-1:0] bias;
     bias = PRODUCT_W'(1) << (TWIDDLE_FRAC - 1);
-    for (int k = 0; k < DIGITS; k++) begin
-      bias = bias - (PRODUCT_W'(2) << (DATA_W + 2 * k));
+    for (int row = 0; row < DIGITS; row++) begin
+      bias = bias - (PRODUCT_W'(2) << (SELECT_W - 1 + 2 * row));
     end
     return bias;
   endfunction
 
   // Rows of value times the 45 degree twiddle, or times 2^15 off the diagonal. A row that is off
   // keeps its inverted sign bit, so the offset in SCALE_BIAS holds either way.
-  function automatic logic [ROWS-1:0][PRODUCT_W-1:0] scale_rows(logic signed [SUM_W-1:0] value,
-                                                                logic on_diagonal);
-    logic [ROWS-1:0][PRODUCT_W-1:0] rows;
+  function automatic logic [TWIDDLE_MAG_W-1:0][PRODUCT_W-1:0] scale_rows(
+      logic signed [SUM_W-1:0] value, logic on_diagonal);
+    logic [TWIDDLE_MAG_W-1:0][PRODUCT_W-1:0] rows;
     logic enable;
-    rows = '0;
-    for (int k = 0; k < TWIDDLE_MAG_W; k++) begin
-      enable  = on_diagonal ? TWIDDLE_DIAGONAL[k] : k == TWIDDLE_FRAC;
-      rows[k] = PRODUCT_W'({~(enable && value[SUM_W-1]), enable ? value[SUM_W-2:0] : '0}) << k;
+    for (int row = 0; row < TWIDDLE_MAG_W; row++) begin
+      enable = on_diagonal ? TWIDDLE_DIAGONAL[row] : row == TWIDDLE_FRAC;
+      rows[row] = PRODUCT_W'({~(enable && value[SUM_W-1]), enable ? value[SUM_W-2:0] : '0}) << row;
     end
     return rows;
   endfunction
@@ -133,10 +146,43 @@ module mrl_fft_twiddle_mult
   function automatic logic [PRODUCT_W-1:0] scale_bias();
     logic [PRODUCT_W-1:0] bias;
     bias = PRODUCT_W'(1) << (TWIDDLE_FRAC - 1);
-    for (int k = 0; k < TWIDDLE_MAG_W; k++) begin
-      bias = bias - (PRODUCT_W'(1) << (SUM_W - 1 + k));
+    for (int row = 0; row < TWIDDLE_MAG_W; row++) begin
+      bias = bias - (PRODUCT_W'(1) << (SUM_W - 1 + row));
     end
     return bias;
+  endfunction
+
+  // Size the adder trees, and count the rows left after each level of full adders
+  function automatic int tree_size(int tree);
+    if (EIGHTH) begin
+      return SCALE_ROWS;
+    end
+    return tree == 0 ? COMMON_ROWS : PART_ROWS;
+  endfunction
+
+  function automatic int reduced(int count);
+    return 2 * (count / 3) + count % 3;
+  endfunction
+
+  function automatic int rows_at(int size, int level);
+    int count;
+    count = size;
+    for (int step = 0; step < level; step++) begin
+      count = reduced(count);
+    end
+    return count;
+  endfunction
+
+  function automatic int level_count(int size);
+    int count;
+    int levels;
+    count  = size;
+    levels = 0;
+    while (count > 2) begin
+      count  = reduced(count);
+      levels = levels + 1;
+    end
+    return levels;
   endfunction
 
   // Take an operand with the sign of a twiddle part, or zero
@@ -146,40 +192,6 @@ module mrl_fft_twiddle_mult
       return '0;
     end
     return part < 0 ? -SUM_W'(value) : SUM_W'(value);
-  endfunction
-
-  // Reduce the rows to a sum word and a carry word with full adders
-  function automatic logic [1:0][PRODUCT_W-1:0] compress(logic [ROWS-1:0][PRODUCT_W-1:0] rows);
-    logic [ROWS-1:0][PRODUCT_W-1:0] work;
-    logic [ROWS-1:0][PRODUCT_W-1:0] next;
-    int count;
-    int used;
-    work  = rows;
-    count = ROWS;
-    for (int level = 0; level < ROWS; level++) begin
-      if (count > 2) begin
-        next = '0;
-        used = 0;
-        for (int k = 0; k < ROWS; k += 3) begin
-          if (k + 2 < count) begin
-            next[used] = work[k] ^ work[k+1] ^ work[k+2];
-            next[used+1] = ((work[k] & work[k+1]) | (work[k] & work[k+2]) |
-                            (work[k+1] & work[k+2])) << 1;
-            used += 2;
-          end else if (k < count) begin
-            next[used] = work[k];
-            used += 1;
-            if (k + 1 < count) begin
-              next[used] = work[k+1];
-              used += 1;
-            end
-          end
-        end
-        work  = next;
-        count = used;
-      end
-    end
-    return work[1:0];
   endfunction
 
   // Track the input position
@@ -302,22 +314,22 @@ module mrl_fft_twiddle_mult
     endcase
   end
 
-  assign conjugate_sin = inverse_r[0] ? -twiddle_sin : twiddle_sin;
-
   if (EIGHTH) begin : g_eighth
     localparam logic [PRODUCT_W-1:0] SCALE_BIAS = scale_bias();
 
-    logic signed [SUM_W-1:0] cos_a;
-    logic signed [SUM_W-1:0] cos_b;
-    logic signed [SUM_W-1:0] sin_a;
-    logic signed [SUM_W-1:0] sin_b;
-    logic signed [SUM_W-1:0] sum_re_r;
-    logic signed [SUM_W-1:0] sum_im_r;
-    logic                    scale_diagonal_r;
+    logic signed [    SUM_W-1:0] cos_a;
+    logic signed [    SUM_W-1:0] cos_b;
+    logic signed [    SUM_W-1:0] sin_a;
+    logic signed [    SUM_W-1:0] sin_b;
+    logic signed [    SUM_W-1:0] sum_re_r;
+    logic signed [    SUM_W-1:0] sum_im_r;
+    logic                        scale_diagonal_r;
+    logic signed [TWIDDLE_W-1:0] conjugate_sin;
 
     // Every twiddle of an 8-point group is a multiple of 45 degrees, so each part is 0, ±2^15 or
     // ±TWIDDLE_DIAGONAL, and both parts have the same size. The operands are summed by sign first,
     // which leaves one multiply by a constant for each output part.
+    assign conjugate_sin = inverse_r[0] ? -twiddle_sin : twiddle_sin;
     assign cos_a = signed_operand(index_re_r, twiddle_cos);
     assign cos_b = signed_operand(index_im_r, twiddle_cos);
     assign sin_a = signed_operand(index_re_r, conjugate_sin);
@@ -331,51 +343,121 @@ module mrl_fft_twiddle_mult
       end
     end
 
-    // Compress each scaled sum into carry-save form, the first half of the multiply
-    always_ff @(posedge i_clk) begin
-      if (i_advance) begin
-        {re_carry_r, re_sum_r} <= compress(
-            scale_rows(sum_re_r, scale_diagonal_r) | {SCALE_BIAS, {(ROWS - 1) * PRODUCT_W{1'b0}}}
-        );
-        {im_carry_r, im_sum_r} <= compress(
-            scale_rows(sum_im_r, scale_diagonal_r) | {SCALE_BIAS, {(ROWS - 1) * PRODUCT_W{1'b0}}}
-        );
-      end
-    end
+    // Scale each sum in a tree of its own
+    assign tree_rows[0] = (TREE_ROWS * PRODUCT_W)'({
+      SCALE_BIAS, scale_rows(sum_re_r, scale_diagonal_r)
+    });
+    assign tree_rows[1] = (TREE_ROWS * PRODUCT_W)'({
+      SCALE_BIAS, scale_rows(sum_im_r, scale_diagonal_r)
+    });
+
+    assign re_sum = tree_sum[0];
+    assign re_carry = tree_carry[0];
+    assign im_sum = tree_sum[1];
+    assign im_carry = tree_carry[1];
   end else begin : g_general
-    logic signed [   DATA_W-1:0] a_r;
-    logic signed [   DATA_W-1:0] b_r;
-    logic signed [TWIDDLE_W-1:0] cos_r;
-    logic signed [TWIDDLE_W-1:0] sin_r;
+    localparam logic [PRODUCT_W-1:0] ROW_BIAS = row_bias();
 
-    // Register the operands and the twiddle, conjugated for an inverse
+    logic signed [ FACTOR_W-1:0] a_r;
+    logic signed [ FACTOR_W-1:0] b_r;
+    logic signed [ FACTOR_W-1:0] sum_r;
+    logic signed [TWIDDLE_W-1:0] cos_r;
+    logic signed [TWIDDLE_W-1:0] minus_r;
+    logic signed [TWIDDLE_W-1:0] plus_r;
+    logic signed [TWIDDLE_W-1:0] difference;
+    logic signed [TWIDDLE_W-1:0] total;
+
+    // Form the twiddle sums. Conjugating for an inverse only swaps them, so no negation is needed.
+    assign difference = twiddle_cos - twiddle_sin;
+    assign total = twiddle_cos + twiddle_sin;
+
+    // Register the operands, their sum and the twiddle sums. With (a + jb)(c - js), the parts are
+    // re = c(a + b) - b(c - s) and im = c(a + b) - a(c + s), which takes three products instead of
+    // four. Both twiddle sums stay within ±46,341.
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
-        a_r   <= index_re_r;
-        b_r   <= index_im_r;
-        cos_r <= twiddle_cos;
-        sin_r <= conjugate_sin;
+        a_r     <= FACTOR_W'(index_re_r);
+        b_r     <= FACTOR_W'(index_im_r);
+        sum_r   <= FACTOR_W'(index_re_r) + FACTOR_W'(index_im_r);
+        cos_r   <= twiddle_cos;
+        minus_r <= inverse_r[0] ? total : difference;
+        plus_r  <= inverse_r[0] ? difference : total;
       end
     end
 
-    // Compress both products of each part into carry-save form, the first half of the multiply
-    always_ff @(posedge i_clk) begin
-      if (i_advance) begin
-        {re_carry_r, re_sum_r} <= compress(
-            {ROW_BIAS, booth_rows(a_r, cos_r, 1'b0), booth_rows(b_r, sin_r, 1'b0)}
-        );
-        {im_carry_r, im_sum_r} <= compress(
-            {ROW_BIAS, booth_rows(b_r, cos_r, 1'b0), booth_rows(a_r, sin_r, 1'b1)}
-        );
+    // Reduce the shared product in the first tree, then each part with its own product
+    assign tree_rows[0] = (TREE_ROWS * PRODUCT_W)'({ROW_BIAS, booth_rows(sum_r, cos_r, 1'b0)});
+    assign tree_rows[1] = (TREE_ROWS * PRODUCT_W)'({
+      tree_carry[0], tree_sum[0], booth_rows(b_r, minus_r, 1'b1)
+    });
+    assign tree_rows[2] = (TREE_ROWS * PRODUCT_W)'({
+      tree_carry[0], tree_sum[0], booth_rows(a_r, plus_r, 1'b1)
+    });
+
+    assign re_sum = tree_sum[1];
+    assign re_carry = tree_carry[1];
+    assign im_sum = tree_sum[2];
+    assign im_carry = tree_carry[2];
+  end
+
+  // Add each group of three rows into a sum row and a carry row, and pass the rest on
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_tree
+    localparam int SIZE = tree_size(tree);
+    localparam int LEVELS = level_count(SIZE);
+
+    logic [LEVELS:0][TREE_ROWS-1:0][PRODUCT_W-1:0] level_rows;
+
+    assign level_rows[0] = tree_rows[tree];
+
+    for (genvar level = 0; level < LEVELS; level++) begin : g_level
+      localparam int COUNT = rows_at(SIZE, level);
+      localparam int GROUPS = COUNT / 3;
+      localparam int LEFT = COUNT - 3 * GROUPS;
+      localparam int NEXT = reduced(COUNT);
+
+      for (genvar group = 0; group < GROUPS; group++) begin : g_adder
+        logic [PRODUCT_W-1:0] x;
+        logic [PRODUCT_W-1:0] y;
+        logic [PRODUCT_W-1:0] z;
+
+        assign x = level_rows[level][3*group];
+        assign y = level_rows[level][3*group+1];
+        assign z = level_rows[level][3*group+2];
+        assign level_rows[level+1][2*group] = x ^ y ^ z;
+        assign level_rows[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
       end
+
+      for (genvar row = 0; row < LEFT; row++) begin : g_pass
+        assign level_rows[level+1][2*GROUPS+row] = level_rows[level][3*GROUPS+row];
+      end
+
+      for (genvar row = NEXT; row < TREE_ROWS; row++) begin : g_unused
+        assign level_rows[level+1][row] = '0;
+      end
+    end
+
+    assign tree_sum[tree]   = level_rows[LEVELS][0];
+    assign tree_carry[tree] = level_rows[LEVELS][1];
+  end
+
+  // Add the bits below the rounding point and keep their carry with the upper words
+  assign re_low = {1'b0, re_sum[TWIDDLE_FRAC-1:0]} + {1'b0, re_carry[TWIDDLE_FRAC-1:0]};
+  assign im_low = {1'b0, im_sum[TWIDDLE_FRAC-1:0]} + {1'b0, im_carry[TWIDDLE_FRAC-1:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      re_sum_r   <= re_sum[PRODUCT_W-1:TWIDDLE_FRAC];
+      re_carry_r <= re_carry[PRODUCT_W-1:TWIDDLE_FRAC];
+      re_round_r <= re_low[TWIDDLE_FRAC];
+      im_sum_r   <= im_sum[PRODUCT_W-1:TWIDDLE_FRAC];
+      im_carry_r <= im_carry[PRODUCT_W-1:TWIDDLE_FRAC];
+      im_round_r <= im_low[TWIDDLE_FRAC];
     end
   end
 
-  // Add the two words of (a + jb)(cos - j sin), then round and limit
-  assign product_re  = re_sum_r + re_carry_r;
-  assign product_im  = im_sum_r + im_carry_r;
-  assign rounded_re  = ROUNDED_W'(product_re >>> TWIDDLE_FRAC);
-  assign rounded_im  = ROUNDED_W'(product_im >>> TWIDDLE_FRAC);
+  // Add the upper words of (a + jb)(cos - j sin), which gives the rounded part, then limit
+  assign rounded_re  = re_sum_r + re_carry_r + ROUNDED_W'(re_round_r);
+  assign rounded_im  = im_sum_r + im_carry_r + ROUNDED_W'(im_round_r);
   assign saturate_re = rounded_re > DATA_MAX || rounded_re < DATA_MIN;
   assign saturate_im = rounded_im > DATA_MAX || rounded_im < DATA_MIN;
 
