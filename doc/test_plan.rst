@@ -348,9 +348,9 @@ in cycles b + 6 to b + 91.
 Results
 =======
 
-The last run of ``make test-top`` with the default seed gave these numbers. It took 223 seconds of
-processor time (15 minutes of wall time on a shared 8-core machine under heavy load). The two
-data-bit tests take 75 to 80 seconds of processor time each. Other seeds were not run after the
+The last run of ``make test-top`` with the default seed gave these numbers. The simulation took
+233 seconds of processor time and 234 seconds of wall time on a shared 8-core machine, after a
+rebuild of the bench. The two data-bit tests take 70 to 80 seconds of processor time each. Other seeds were not run after the
 data-bit tests were added.
 
 ==================== ====== ======= ========= ======= ===== ======================= ===========
@@ -372,8 +372,8 @@ init_start           PASS        61    98,379       0     6 5 (0)               
 init_commit_busy     PASS       167         0       0     0 0 (0)                         2,472
 pps_reenable         PASS        24         0       0     0 0 (0)                        14,247
 handover_cmd_refusal PASS        14         0       0     0 0 (0)                       112,200
-data_bits_short      PASS       715 5,482,863       0   174 174 (8)                   3,438,280
-data_bits_long       PASS       395 5,482,774       0    94 94 (8)                    3,438,280
+data_bits_short      PASS       755 5,482,839       0   174 174 (8)                   3,440,345
+data_bits_long       PASS       435 5,482,746       0    94 94 (8)                    3,440,345
 ==================== ====== ======= ========= ======= ===== ======================= ===========
 
 Limits
