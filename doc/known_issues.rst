@@ -99,8 +99,10 @@ Missed or unmeasured targets
      - The cover points are listed with the failing tests above. Lines and branches reach 98.07% and
        95.71% with the three listed exclusions, and 93.54% and 90.83% without them.
    * - CI time
-     - The full CI run (lint, elaboration, tests, proofs, coverage and mutants) takes longer than the
-       aim of half an hour on 2 cores.
+     - ``bash .ci/run`` took 2,241 s (37 minutes) on 2 cores, against the requirements' aim of half
+       an hour. The machine had 8 cores and other builds loaded it (load average 10 to 39), so the
+       figure is pessimistic. ``make test`` took 1,030 s and ``make mutants`` 1,043 s. Coverage is no
+       longer part of CI and is run by hand.
 
 Weaknesses and untested paths
 -----------------------------

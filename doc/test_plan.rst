@@ -956,7 +956,7 @@ Step             Contents
 ================ ==============================================================================
 
 Every step runs even when an earlier one fails. The script prints the time of each step (for
-example ``ci: make test took 812 s``) and the total, ends with the summary line of ``make test``,
+example ``ci: make test took 1030 s``) and the total, ends with the summary line of ``make test``,
 and exits non-zero when any step failed. ``make coverage`` is not part of CI because it builds every
 bench a second time. You run it by hand, as described in Code coverage.
 
@@ -1003,3 +1003,26 @@ at a time as there are cores, up to four, and the longest rows start first.
 A row counts as run only when its bench built and printed results. A build failure, a crash without
 a result, or no result within 900 s of wall time is reported as a row that did not run. The target
 exits non-zero when a row survives or did not run and is not listed in the known issues.
+
+Run time
+--------
+
+The last ``bash .ci/run`` was started on a clean clone with an empty ``HOME`` and ``taskset -c 0,1``,
+so it had 2 cores of an 8-core machine. Other builds loaded the machine at the same time (load
+average 10 to 39), so the times are pessimistic. The compiler cache had 1,387 hits and 448 misses.
+
+================ ======== ===============================================================
+Step             Time (s) Result
+================ ======== ===============================================================
+``make lint``           6 clean
+``make elab``          13 clean
+``make test``       1,030 98 passed, 0 failed, 3 failing tests listed in the known issues
+``make formal``       143 11 passed
+``make mutants``    1,043 24 killed, 6 survivors listed in the known issues (2 waived)
+Total               2,241 exit 0
+================ ======== ===============================================================
+
+The benches of ``make test`` took these times with two at a time: e2e 492 s, acq 432 s, ffe 274 s,
+corr 256 s, top 246 s, loop 245 s and fft 76 s. The longest mutant rows were the survivors that run
+their whole bench (row 7 on e2e 310 s, rows 13 and 16 on acq 226 and 233 s) and row 10 on ffe
+(198 s).
