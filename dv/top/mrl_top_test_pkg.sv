@@ -22,6 +22,7 @@ package mrl_top_test_pkg;
                     "init_commit_busy", "pps_reenable", "handover_cmd_refusal", "data_bits_short",
                     "data_bits_long"};
       all_tests = {all_tests, "hold_reset", "counter_carry"};
+      all_tests = {all_tests, "lock_lost"};
     endfunction
 
     task run_named(string names);
@@ -70,6 +71,7 @@ package mrl_top_test_pkg;
         "handover_cmd_refusal": test_handover_cmd_refusal();
         "hold_reset": test_hold_reset();
         "counter_carry": test_counter_carry();
+        "lock_lost": test_lock_lost();
         "data_bits_short": test_data_bits('{1, 2, 4, 5});
         "data_bits_long": test_data_bits('{10, 20, 2, 4});
         default: fail($sformatf("unknown test %s", name));
@@ -1949,6 +1951,7 @@ package mrl_top_test_pkg;
       check_dumps = 1;
     endtask
     `include "dv/top/mrl_top_time_tests.svh"
+    `include "dv/top/mrl_top_lock_tests.svh"
   endclass
 
 endpackage
