@@ -124,8 +124,9 @@ Weaknesses and untested paths
      - ``detected_count``, ``phase``, ``prn`` and ``bin`` are not checked against a model.
    * - Lock lose thresholds after reset
      - ``LOOP_LOSE_CONFIG`` resets to 0, so code lock is never lost and phase lock is lost only at a
-       negative mean ratio until firmware writes it. The end-to-end bench does not write it, and the
-       top-level bench neither writes nor reads it. The loop bench drives both thresholds directly.
+       negative mean ratio until firmware writes it. The end-to-end bench does not write it. Only
+       ``top.lock_lost`` writes it at the top level, and no test reads its reset value there. The
+       loop bench drives both thresholds directly.
    * - Handover requests
      - Served one at a time. A second request is refused with START_BUSY for about 200 cycles.
    * - Dual-port SRAM read of the word being written
@@ -170,13 +171,10 @@ Weaknesses and untested paths
        sample-level run reaches the 33rd bit. The loop bench checks the overflow at the ``mrl_loop``
        ports, but the count in ``LOOP_BIT_FIFO_DROPPED`` and the ``BIT_OVERFLOW`` interrupt bit have
        no test.
-   * - Loss-of-lock interrupt
-     - ``INT_STATUS.LOCK_LOST`` is never checked by a top-level or end-to-end test, because no test
-       makes a channel lose lock.
-   * - Loop status registers
-     - ``LOOP_CH_LOCK_SUM`` and ``LOOP_CH_CN0_SUM`` are printed by the end-to-end bench but compared
-       with nothing at the top level, because the top-level bench has no model of the loop
-       arithmetic.
+   * - Loss of lock at the top level
+     - ``top.lock_lost`` removes one satellite with 1 ms dumps on every profile, so a loss found
+       after a profile or length change and a loss of a channel on 20 ms dumps are not tested at the
+       top level. The end-to-end bench does not make a channel lose lock.
    * - FFT twiddle tables of 256 and 1,024 points
      - Generated like the others, but no bench instance has a stage of those groups (L = 8 or 10), so
        ``cosine_256``, ``sine_256``, ``cosine_1024`` and ``sine_1024`` are not simulated.

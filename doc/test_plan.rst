@@ -251,6 +251,25 @@ Tests
        ``LOOP_CH_PROMPT_Q`` must hold the sums of each channel's last dump, and
        ``LOOP_CH_CARRIER_STEP`` and ``LOOP_CH_CODE_STEP`` the rates of its last update
      - data bits, invariant
+   * - lock_lost
+     - Four satellites at 45 to 48 dB-Hz are started in track on channels 0 to 3 as in the data-bit
+       tests, with every profile at 1 ms dumps and the gains of ``close_loops``. The phase lock
+       window is 10 dumps with declare and lose thresholds of 0.7 and 0.5 (Q15 22,938 and 16,384),
+       and the C/N0 window is 5 pairs with 1.75 and 1.6 (Q15 57,344 and 52,429). ``LOOP_LOSE_CONFIG``
+       must read back its value, and only ``LOCK_LOST`` is enabled in ``INT_ENABLE``. Both flags of
+       every channel must be set within 20 ms of signal. Three ms later the satellite of channel 1
+       is removed from the generator. ``o_irq`` must rise before the sample 21 ms after the removal
+       (two phase lock windows and one dump), and then ``INT_STATUS.LOCK_LOST`` and
+       ``CH_LOCK_LOST`` bit 1 must read 1. Both flags of channel 1 must be clear within 1 ms more. After a
+       W1C of both registers they must read 0 with ``o_irq`` low, and 5 ms later the other channels
+       must still hold both flags with no new loss. With the stream stopped, every dump is replayed
+       through the lock detector arithmetic of the loop specification. The model must predict a fall
+       only on channel 1, its first fall must lie within the same bound, and ``o_irq`` must rise no
+       earlier than the pop of the deciding dump and at most 260 cycles after it. ``LOOP_CH_LOCK_SUM``,
+       ``LOOP_CH_CN0_SUM`` and both flags of each channel must equal the model's last window. A
+       ``CN0_SUM`` whose window holds a normalized prompt I of 0 is printed and not compared,
+       because the specification does not define the sign of 0 in the power ratio
+     - loss of lock, loop status
 
 Cover points
 ============
@@ -402,8 +421,8 @@ the cycle and sample counters and the event stamps taken from the cycle counter 
 way. ``EPOCH_NEXT``, ``PPS_NEXT`` and ``PPS_EDGE`` are read only far from a carry.
 
 The loop gains of the closed-loop tests are small values chosen to move the rates, not a tuned
-design, so the tests check that every NCO phase follows the updates bit-exactly but not that the
-channels hold lock. Tracking quality is measured by the loop unit bench. Apart from
+design, so the tests check that every NCO phase follows the updates bit-exactly. Only lock_lost
+checks that channels hold lock, at 1 ms dumps for about 20 ms. Tracking quality is measured by the loop unit bench. Apart from
 handover_cmd_refusal, the tests start every channel in track mode, so acquire-mode dumps and the
 handover unit are left to the end-to-end bench.
 
