@@ -410,7 +410,13 @@ pps_reenable         PASS        24         0       0     0 0 (0)               
 handover_cmd_refusal PASS        14         0       0     0 0 (0)                       112,200
 data_bits_short      PASS       755 5,482,839       0   174 174 (8)                   3,440,345
 data_bits_long       PASS       435 5,482,746       0    94 94 (8)                    3,440,345
+lock_lost            PASS       137 1,636,499       0    98 98 (4)                    2,057,138
 ==================== ====== ======= ========= ======= ===== ======================= ===========
+
+The lock_lost row comes from a later run of ``make test-top`` with the default seed, in which every
+test passed in 352 seconds of processor time. The other rows were not refreshed from that run. Run
+alone (``make test-top TOP_TESTS=lock_lost``), the test draws other satellites and takes about 2.9
+million cycles and 80 to 90 seconds of processor time.
 
 Limits
 ======

@@ -10,7 +10,7 @@
     localparam int CN0_LOSE = 52429;
     localparam int LOCK_SERVICE_CYCLES = 260;
 
-    // Lock detector state of one channel as the loop specification defines it
+    // Lock detector state of one channel
     typedef struct {
       bit started;
       int last_profile;
@@ -105,7 +105,8 @@
         state.lock_windows++;
       end
 
-      // Power ratio window; a zero I leaves the sign of the wipe open, so the window is marked
+      // Power ratio window. A window with a prompt I of 0 is marked, because the sign wipe of 0 is
+      // not defined and its sum cannot be predicted.
       if (state.prev_valid) begin
         longint a1, b1, a2, b2, nbp, wbp;
         if (i1 == 0 || i2 == 0) state.cn0_open_unsure = 1;
@@ -295,8 +296,8 @@
         $display("[%0d] model: channel %0d %s lock falls with the dump ending at sample %0d", now(),
                  lock_losses[j].channel, lock_losses[j].flag, dump.sample_index);
         checks++;
-        if (lock_losses[j].channel != LOCK_VICTIM) fail($sformatf("model loses %s lock on channel %0d", lock_losses[j].flag,
-                                                             lock_losses[j].channel));
+        if (lock_losses[j].channel != LOCK_VICTIM)
+          fail($sformatf("model loses %s lock on channel %0d", lock_losses[j].flag, lock_losses[j].channel));
         else if (first_loss < 0) first_loss = lock_losses[j].dump;
       end
       checks++;
