@@ -74,13 +74,15 @@ The slave follows the AMBA APB4 protocol with a 12-bit byte address. Accesses mu
 (``i_paddr[1:0]`` is ignored). ``i_pprot`` is ignored. The address is registered in the setup phase,
 so every access must have one, as the protocol requires. Read data is registered before it reaches
 ``o_prdata``, so every read takes at least one wait state. Writes complete without wait states
-except the two commits below.
+except the two commits and the handover request below.
 
 =============================================== =========== ==================================
 Access                                          Wait states ``o_pready`` high in access cycle
 =============================================== =========== ==================================
 Write, except the commits below                 0           1st
 Write of ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI`` 1           2nd
+Write of ``HO_REQUEST`` with ``START`` set      0 or 1      1st, or 2nd while the target's
+                                                            result entry is being read
 Read, except ``MEAS_DATA``                      1           2nd
 Read of ``MEAS_DATA`` (measurement FIFO pop)    2           3rd
 =============================================== =========== ==================================
@@ -587,7 +589,8 @@ Where two requests meet on one register or resource, the outcome is as follows.
   of the read. It includes every dump whose update left the engine in that cycle or earlier, and no
   dump that had not yet passed its commit cycle. The read never shows part of a dump.
 * A write of an acquisition result entry and a read of the same entry in one cycle (result window
-  or handover): the write comes first, and the read returns the new entry one cycle later.
+  or handover): the write comes first, and the read returns the new entry one cycle later. A
+  handover request judged in that cycle sees the entry before the write.
 * A snapshot cancel and the start sample of the armed capture in one frame: a cancel in the cycle
   of the start strobe, or before it, releases the capture and nothing is written. A cancel after
   that strobe finds the capture running and has no effect, so the capture runs to its end.

@@ -48,11 +48,15 @@ Result table reads
 The result table is held in a dual-port SRAM with one write port and one read port. The register
 port and the handover port each keep a copy of the entry they show, so the RAM is read only when
 ``i_result_prn`` or ``i_ffe_result_prn`` changes. ``o_result`` in cycle c + 1 is the entry of
-``i_result_prn`` as it stands after every write up to and including cycle c, and the same holds for
-``o_ffe_result``. This latency of one cycle holds during a search too, because a change of either
-PRN takes the RAM read port before the search does. The handover port waits a second cycle only
-when ``i_result_prn`` moves to a different PRN in the same cycle. In ``mrl_top`` both PRNs are set
-by register writes, so they never change in the same cycle.
+``i_result_prn`` as it stands after every write up to and including cycle c. This latency of one
+cycle holds during a search too, because a change of either PRN takes the RAM read port before the
+search does. The handover port is registered once more after the RAM, because the macro's read
+access (about 5.2 ns at the slow corner) leaves too little of the cycle for the request check.
+``o_ffe_result`` in cycle c + 2 is the entry of ``i_ffe_result_prn`` as it stands after every write
+up to and including cycle c, and ``o_ffe_result_fresh`` is high from then on while
+``i_ffe_result_prn`` stays the same. The handover port waits one more cycle when
+``i_result_prn`` moves to a different PRN in the same cycle. In ``mrl_top`` both PRNs are set by
+register writes, so they never change in the same cycle.
 
 When a write of an entry and a read of the same entry meet in one cycle, the write comes first and
 the read returns the new entry. An entry that has not been written since the last start reads as

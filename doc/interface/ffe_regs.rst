@@ -37,14 +37,15 @@ Bits   Field     Description
 ====== ========= ==================================================================
 
 ``PRN`` also drives ``o_result_prn``, which selects the result entry that ``mrl_ffe`` checks. The
-entry follows the selection one cycle later, so a request must complete at least two cycles after
-the write of ``HO_TARGET``. Back-to-back APB writes always meet this.
+entry reaches ``mrl_ffe`` two cycles after the selection changes. A write of ``HO_REQUEST`` with
+``START`` set that comes before that takes one wait state and is judged on the new entry, so a
+request written right after ``HO_TARGET`` always sees its own PRN.
 
 HO_REQUEST
 ----------
 
-Writing 1 to bit 0 (``START``) pulses ``i_request`` in the access cycle. The register reads as zero.
-The write is refused with PSLVERR when ``o_refusal`` is not ``REFUSE_NONE`` in the access cycle,
+Writing 1 to bit 0 (``START``) pulses ``i_request`` in the completing access cycle. The register
+reads as zero. The write is refused with PSLVERR when ``o_refusal`` is not ``REFUSE_NONE`` in the completing cycle,
 and then ``i_request`` is not pulsed and nothing changes. A write with bit 0 clear does nothing.
 
 A request is refused for the first of these reasons that holds (``mrl_ffe_pkg::ffe_refusal_e``):

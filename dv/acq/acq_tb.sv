@@ -39,6 +39,7 @@ module acq_tb;
   acq_result_t result;
   logic [PRN_W-1:0] ffe_result_prn;
   acq_result_t ffe_result;
+  logic ffe_result_fresh;
 
   mrl_acq u_acq (
       .i_clk              (clk),
@@ -66,7 +67,8 @@ module acq_tb;
       .i_result_prn       (result_prn),
       .o_result           (result),
       .i_ffe_result_prn   (ffe_result_prn),
-      .o_ffe_result       (ffe_result)
+      .o_ffe_result       (ffe_result),
+      .o_ffe_result_fresh (ffe_result_fresh)
   );
 
   // Baseband strobe one cycle in five
@@ -279,6 +281,8 @@ module acq_tb;
       ffe_result_prn = PRN_W'(prn);
       @(negedge clk);
       entries[prn] = result;
+      @(negedge clk);
+      if (!ffe_result_fresh) log.error($sformatf("handover port not fresh two cycles after PRN %0d", prn + 1));
       handover[prn] = ffe_result;
     end
     foreach (handover[prn])

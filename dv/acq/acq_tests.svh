@@ -631,6 +631,7 @@
     acq_result_t seen[PRN_COUNT];
     longint cycles;
     int late;
+    bit moved;
     begin_test("result_ports");
     scene = new(64'(seed) * 64'd1000 + 64'd29);
     void'(scene.add(5, 48.0, 700.0, 250.5));
@@ -641,20 +642,24 @@
     c.refine_enable = 1'b1;
     exact_search(c, model, seen, cycles);
 
-    // The register port answers after one cycle and the handover port after at most two
+    // The register port answers after one cycle, the handover port after two or, behind a
+    // register read in the same cycle, three, and it is marked fresh once it holds the entry
     late = 0;
     for (int prn = 0; prn < PRN_COUNT; prn++) begin
       @(negedge clk);
+      moved = ffe_result_prn != PRN_W'(PRN_COUNT - 1 - prn);
       result_prn = PRN_W'(prn);
       ffe_result_prn = PRN_W'(PRN_COUNT - 1 - prn);
       @(negedge clk);
       if (result !== seen[prn]) log.error($sformatf("register port wrong one cycle after PRN %0d", prn + 1));
-      if (ffe_result !== seen[PRN_COUNT-1-prn]) late++;
+      if (moved && ffe_result_fresh) log.error($sformatf("handover port fresh one cycle after PRN %0d", PRN_COUNT - prn));
       @(negedge clk);
-      if (ffe_result !== seen[PRN_COUNT-1-prn])
-        log.error($sformatf("handover port wrong two cycles after PRN %0d", PRN_COUNT - prn));
+      if (!ffe_result_fresh) late++;
+      @(negedge clk);
+      if (!ffe_result_fresh || ffe_result !== seen[PRN_COUNT-1-prn])
+        log.error($sformatf("handover port wrong three cycles after PRN %0d", PRN_COUNT - prn));
     end
-    $display("acq: result_ports: %0d of %0d handover reads took the second cycle", late, PRN_COUNT);
+    $display("acq: result_ports: %0d of %0d handover reads took the third cycle", late, PRN_COUNT);
     end_test();
   endtask
 

@@ -31,7 +31,8 @@ module mrl_acq
     input  logic                     [PRN_W-1:0] i_result_prn,
     output mrl_acq_pkg::acq_result_t             o_result,
     input  logic                     [PRN_W-1:0] i_ffe_result_prn,
-    output mrl_acq_pkg::acq_result_t             o_ffe_result
+    output mrl_acq_pkg::acq_result_t             o_ffe_result,
+    output logic                                 o_ffe_result_fresh
 );
 
   coherent_e                     coherent;
@@ -331,7 +332,8 @@ module mrl_acq
       .i_read_prn       (i_result_prn),
       .o_read           (o_result),
       .i_ffe_read_prn   (i_ffe_result_prn),
-      .o_ffe_read       (o_ffe_result)
+      .o_ffe_read       (o_ffe_result),
+      .o_ffe_fresh      (o_ffe_result_fresh)
   );
 
 `ifndef SYNTHESIS

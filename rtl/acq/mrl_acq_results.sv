@@ -22,7 +22,8 @@ module mrl_acq_results
     input  logic        [ PRN_W-1:0] i_read_prn,
     output acq_result_t              o_read,
     input  logic        [ PRN_W-1:0] i_ffe_read_prn,
-    output acq_result_t              o_ffe_read
+    output acq_result_t              o_ffe_read,
+    output logic                     o_ffe_fresh
 );
 
   localparam int ENTRY_W = $bits(acq_result_t);
@@ -223,7 +224,10 @@ module mrl_acq_results
   endfunction
 
   assign o_read = masked(read_from_ram_r ? ram_entry : read_entry_r, read_prn_r);
-  assign o_ffe_read = masked(ffe_from_ram_r ? ram_entry : ffe_entry_r, ffe_prn_r);
+  // Serve the handover port from its register only
+  // The macro's read access takes about 5.2 ns at the slow corner, too long to feed the request check.
+  assign o_ffe_read = masked(ffe_entry_r, ffe_prn_r);
+  assign o_ffe_fresh = ffe_loaded_r && !ffe_from_ram_r && ffe_prn_r == i_ffe_read_prn;
   assign issue_frequency = issue_from_ram_r ? ram_entry.frequency : issue_frequency_r;
   assign o_issue_frequency = valid_r[issue_prn_r] ? issue_frequency : '0;
   assign o_issue_ready = issue_loaded_r && !issue_need;

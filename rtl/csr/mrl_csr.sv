@@ -83,6 +83,7 @@ module mrl_csr
     output ffe_cfg_t                          o_ffe_cfg,
     output logic                              o_ffe_request,
     input  ffe_refusal_e                      i_ffe_refusal,
+    input  logic                              i_ffe_result_fresh,
     input  ffe_status_t                       i_ffe_status,
     input  ffe_ch_status_t [NUM_CHANNELS-1:0] i_ffe_ch_status,
     input  logic                              i_ffe_done,
@@ -661,20 +662,21 @@ module mrl_csr
 
   // Handover region
   mrl_csr_ffe u_ffe (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .o_cfg      (o_ffe_cfg),
-      .o_request  (o_ffe_request),
-      .i_refusal  (i_ffe_refusal),
-      .i_status   (i_ffe_status),
-      .i_ch_status(i_ffe_ch_status),
-      .i_reg_sel  (ffe_sel),
-      .i_reg_write(i_pwrite),
-      .i_reg_addr (address),
-      .i_reg_wdata(i_pwdata),
-      .o_reg_rdata(ffe_rdata),
-      .o_reg_ready(ffe_ready),
-      .o_reg_error(ffe_error)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .o_cfg         (o_ffe_cfg),
+      .o_request     (o_ffe_request),
+      .i_refusal     (i_ffe_refusal),
+      .i_result_fresh(i_ffe_result_fresh),
+      .i_status      (i_ffe_status),
+      .i_ch_status   (i_ffe_ch_status),
+      .i_reg_sel     (ffe_sel),
+      .i_reg_write   (i_pwrite),
+      .i_reg_addr    (address),
+      .i_reg_wdata   (i_pwdata),
+      .o_reg_rdata   (ffe_rdata),
+      .o_reg_ready   (ffe_ready),
+      .o_reg_error   (ffe_error)
   );
 
 `ifndef SYNTHESIS

@@ -10,6 +10,7 @@ module mrl_csr_ffe
     output ffe_cfg_t                          o_cfg,
     output logic                              o_request,
     input  ffe_refusal_e                      i_refusal,
+    input  logic                              i_result_fresh,
     input  ffe_status_t                       i_status,
     input  ffe_ch_status_t [NUM_CHANNELS-1:0] i_ch_status,
     // register port, 0xC00 to 0xDFF
@@ -46,6 +47,7 @@ module mrl_csr_ffe
   logic                                   refused;
   logic                                   reg_write;
   logic                                   reg_read;
+  logic                                   result_wait;
 
   // Classify the address
   assign in_channels = i_reg_addr >= ADDR_CH_STATUS_FIRST && i_reg_addr <= ADDR_CH_STATUS_LAST;
@@ -69,10 +71,12 @@ module mrl_csr_ffe
   // Refuse a request the unit would not take
   assign refused = !known || (i_reg_write && read_only) ||
       (i_reg_write && i_reg_addr == ADDR_REQUEST && i_reg_wdata[0] && i_refusal != REFUSE_NONE);
-  assign o_reg_ready = i_reg_sel;
-  assign o_reg_error = i_reg_sel && refused;
-  assign reg_write = i_reg_sel && i_reg_write && !refused;
-  assign reg_read = i_reg_sel && !i_reg_write && !refused;
+  // Hold a request until the result entry of the target PRN is in its register
+  assign result_wait = i_reg_write && i_reg_addr == ADDR_REQUEST && i_reg_wdata[0] && !i_result_fresh;
+  assign o_reg_ready = i_reg_sel && !result_wait;
+  assign o_reg_error = o_reg_ready && refused;
+  assign reg_write = o_reg_ready && i_reg_write && !refused;
+  assign reg_read = o_reg_ready && !i_reg_write && !refused;
 
   assign o_request = reg_write && i_reg_addr == ADDR_REQUEST && i_reg_wdata[0];
 

@@ -120,6 +120,7 @@ module mrl_top
   logic           [       PRN_W-1:0]                result_prn;
   acq_result_t                                      acq_result;
   acq_result_t                                      ffe_result;
+  logic                                             ffe_result_fresh;
 
   // Handover unit
   ffe_cfg_t                                         ffe_cfg;
@@ -292,7 +293,8 @@ module mrl_top
       .i_result_prn       (result_prn),
       .o_result           (acq_result),
       .i_ffe_result_prn   (ffe_result_prn),
-      .o_ffe_result       (ffe_result)
+      .o_ffe_result       (ffe_result),
+      .o_ffe_result_fresh (ffe_result_fresh)
   );
 
   mrl_csr u_csr (
@@ -365,6 +367,7 @@ module mrl_top
       .o_ffe_cfg         (ffe_cfg),
       .o_ffe_request     (ffe_request),
       .i_ffe_refusal     (ffe_refusal),
+      .i_ffe_result_fresh(ffe_result_fresh),
       .i_ffe_status      (ffe_status),
       .i_ffe_ch_status   (ffe_ch_status),
       .i_ffe_done        (ffe_done),
