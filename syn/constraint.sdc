@@ -1,7 +1,5 @@
 # Murrelet-GNSS timing constraints
 
-current_design mrl_top
-
 # Core clock at 81.84 MHz
 set clock_period 12.219
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
@@ -29,4 +27,8 @@ set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs -no_clocks]
 set_load 0.010 [all_outputs]
 
 # The time mark is asynchronous and enters through the two-flop synchronizer, so only its first flop sees it.
-set_false_path -from [get_ports i_event]
+# Units other than the top and the time unit have no such port.
+set event_ports [get_ports -quiet i_event]
+if {[llength $event_ports] > 0} {
+  set_false_path -from $event_ports
+}
