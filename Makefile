@@ -4,6 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 TOP ?= mrl_top
 TOP_LIST ?= rtl/mrl_top.f
+NUM_CORES ?= $(shell nproc)
 VERILATOR ?= verilator
 MUTANT_UNITS ?= corr fe fft loop ffe acq time csr
 VERILATOR_SIM_FLAGS = --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1"
@@ -50,6 +51,11 @@ coverage:
 synth:
 	@mkdir -p $(BUILD)/synth
 	@scripts/synth.sh $(BUILD)/synth
+
+# Lay out one unit with the OpenROAD flow and print its report (UNIT=name)
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: name a unit, for example make pnr UNIT=mrl_fe"; exit 1; }
+	@NUM_CORES=$(NUM_CORES) scripts/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)
