@@ -32,3 +32,7 @@ export POST_DETAIL_PLACE_TCL = $(MRL_CORNER_SLACK)
 export POST_CTS_TCL = $(MRL_CORNER_SLACK)
 export POST_GLOBAL_ROUTE_TCL = $(MRL_CORNER_SLACK)
 export POST_FINAL_REPORT_TCL = $(MRL_CORNER_SLACK)
+
+# Pins stay off the die edges behind a macro
+export PRE_IO_PLACEMENT_TCL = $(MRL_PNR_DIR)/io_exclude.tcl
+export MRL_MACRO_HALO = $(firstword $(MACRO_PLACE_HALO))
