@@ -80,19 +80,6 @@ def read_metrics(path, report, keys):
     return found
 
 
-def read_antennas(path, report):
-    if not path.is_file():
-        report.problem(f"antenna report ({path})")
-        return None
-    text = path.read_text()
-    nets = re.search(r"Found (\d+) net violations", text)
-    pins = re.search(r"Found (\d+) pin violations", text)
-    if not nets or not pins:
-        report.problem(f"antenna counts in {path.name}")
-        return None
-    return int(nets.group(1)), int(pins.group(1))
-
-
 def read_power(path, report):
     if not path.is_file():
         report.problem(f"final report ({path})")
@@ -164,8 +151,15 @@ def main():
             print(f"{stage:10} {corner:6} {format_slack(values)}")
 
     # Print the router, antenna, area and power figures
-    route = read_metrics(logs / "5_2_route.json", report, ["detailedroute__route__drc_errors"])
-    antennas = read_antennas(reports / "drt_antennas.log", report)
+    route_keys = [
+        "detailedroute__route__drc_errors",
+        "detailedroute__antenna__violating__nets",
+        "detailedroute__antenna__violating__pins",
+    ]
+    route = read_metrics(logs / "5_2_route.json", report, route_keys)
+    antennas = None
+    if route_keys[1] in route and route_keys[2] in route:
+        antennas = (route[route_keys[1]], route[route_keys[2]])
     final_keys = [
         "finish__design__die__area",
         "finish__design__core__area",
