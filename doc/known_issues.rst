@@ -93,8 +93,41 @@ Missed or unmeasured targets
        logic (about 125,000 cells), and the acquisition result table (8,032 bits) and the loop channel
        state (10,672 bits) are flops, which passes the flow only with its memory limit raised to
        16,384 bits. Moving these into ROM and SRAM behind the wrappers is open.
-   * - Layout (``make pnr``)
-     - Not built or run. At this size the layout must run unit by unit or at reduced size.
+   * - ``pnr.mrl_fe``
+     - Routed with no DRC or antenna violation, but setup is not met at the slow corner on the 64
+       ``o_snap_rd_data`` outputs (−1.715 ns). The snapshot read data leaves the unit straight from
+       the SRAM, whose clock-to-output time at the slow corner is 9.0 ns, so with the 3.666 ns output
+       budget no layout can meet it. The read data must be registered in ``mrl_fe`` or taken into a
+       flop by its reader with no logic in between. Hold also misses by 0.010 ns at the slow corner
+       at two address pins of the 512x64 macro. It had 0.314 ns after global route, so the hold
+       repair of the flow, which ends before detailed routing, left too little margin there.
+   * - ``pnr.mrl_time``
+     - Setup is not met at the slow corner at 11 endpoints after global route (worst −1.76 ns, from
+       ``i_bb_valid`` to ``o_reg_error``). The register port decides a refusal combinationally from
+       its inputs and the time state and returns it on ``o_reg_error`` in the same cycle, which
+       leaves only the 4.887 ns between the input and output budgets. Detailed routing was stopped
+       in its first pass for lack of time. The run used ``mrl_time`` as a single module.
+   * - ``pnr.mrl_csr``
+     - Setup is not met at the slow corner at 9 endpoints after global route (worst −0.189 ns, from
+       ``i_paddr`` to ``o_prdata``). This is the combinational APB read path also found in
+       synthesis. Detailed routing was stopped in its first pass for lack of time.
+   * - ``pnr.mrl_corr``
+     - Not laid out. At about 160,000 cells it is far above the 40,000 cells that one layout run takes,
+       and no reduced-size build of the unit exists.
+   * - ``pnr.mrl_loop``
+     - Not laid out. At about 156,000 cells it is far above the 40,000 cells that one layout run takes,
+       and no reduced-size build of the unit exists.
+   * - ``pnr.mrl_acq``
+     - Not laid out. With both FFT engines it has about 338,000 cells, and no reduced-size build of
+       the unit exists.
+   * - ``pnr.mrl_fft``
+     - Not laid out. It has its own file list, so ``make pnr UNIT=mrl_fft`` builds it, but the run
+       was not made for lack of time.
+   * - ``pnr.mrl_ffe``
+     - Not laid out. At about 45,000 cells it is above 40,000 cells and was left for lack of time.
+   * - ``pnr.mrl_top``
+     - The whole design is not laid out. It is about 744,000 cells, so a release lays it out unit
+       by unit, and no top-level run joins the units.
    * - Coverage cover points
      - The cover points are listed with the failing tests above. Lines and branches reach 98.07% and
        95.71% with the three listed exclusions, and 93.54% and 90.83% without them.
