@@ -116,9 +116,9 @@ Constraints
 
 The unit is timed with ``syn/constraint.sdc`` exactly as the top is. The clock is 12.219 ns
 (81.84 MHz) on ``i_clk``. Every input except ``i_event`` has a maximum and a minimum input delay,
-and every output has a maximum and a minimum output delay. The values are given in the Synthesis and
-timing document (Constraints). The false path from the asynchronous ``i_event`` is only set where the unit
-has that port (``mrl_time`` and the top).
+and every output has a maximum and a minimum output delay. The values are given in the Synthesis
+and timing document (Constraints). The false path from the asynchronous ``i_event`` is only set
+where the unit has that port (``mrl_time`` and the top).
 
 Note that a unit port is given the same budget as a top-level port. The path usually continues
 inside a neighbouring unit, so a miss at a unit boundary must be read together with the logic on
