@@ -4,6 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 TOP ?= mrl_top
 TOP_LIST ?= rtl/mrl_top.f
+NUM_CORES ?= $(shell nproc)
 VERILATOR ?= verilator
 MUTANT_UNITS ?= corr fe fft loop ffe acq time csr
 BUILD_JOBS ?= $(shell nproc)
@@ -62,6 +63,10 @@ synth:
 synth-acq:
 	@mkdir -p $(BUILD)/synth_acq
 	@scripts/synth.sh $(BUILD)/synth_acq $(CURDIR)/syn/acq.mk mrl_acq
+# Lay out one unit with the OpenROAD flow and print its report (UNIT=name)
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: name a unit, for example make pnr UNIT=mrl_fe"; exit 1; }
+	@NUM_CORES=$(NUM_CORES) scripts/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
 
 clean:
 	rm -rf $(BUILD)
