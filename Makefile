@@ -11,7 +11,7 @@ VERILATOR_SIM_FLAGS = --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-
 BENCH_FILES := $(sort $(wildcard dv/*/bench.mk))
 BENCHES := $(patsubst dv/%/bench.mk,%,$(BENCH_FILES))
 
-.PHONY: all lint elab test formal mutants mutants-draw coverage synth pnr model clean
+.PHONY: all lint elab test formal mutants mutants-draw coverage synth gate-sim pnr model clean
 
 all: lint elab test
 
@@ -50,6 +50,11 @@ coverage:
 synth:
 	@mkdir -p $(BUILD)/synth
 	@scripts/synth.sh $(BUILD)/synth
+
+# Simulate the synthesized netlist from X in Icarus (GATE_NETLIST=rtl runs the bench on the RTL in Verilator)
+GATE_NETLIST ?= $(BUILD)/synth/flow/results/ihp-sg13g2/mrl_top/base/1_2_yosys.v
+gate-sim:
+	@scripts/gate.sh $(BUILD)/gate $(GATE_NETLIST)
 
 clean:
 	rm -rf $(BUILD)
