@@ -937,3 +937,68 @@ found at the epoch, not on a run of bits. The power threshold of the handover is
 outcome is not reached here. Tracking quality (jitter against the thermal-noise formulas) is left to
 the loop unit bench. The continuous checks use the default seed only, and the long target runs
 three more seeds outside CI.
+
+Gate-level check
+================
+
+The gate-level check runs one short directed test on the synthesized netlist of ``mrl_top`` in Icarus
+Verilog. Every flop of the netlist and every word of the SRAM models starts from X, so the test shows
+that reset brings the control outputs to known values and that the mapped logic starts a channel,
+records an epoch and drives a PPS edge. The same bench also runs on the RTL in Verilator, which is how
+it is debugged before a netlist exists.
+
+.. code-block:: sh
+
+   make synth                                       # writes the netlist into build/synth
+   make gate-sim                                    # bench on that netlist in Icarus
+   make gate-sim GATE_NETLIST=<path>/1_2_yosys.v    # bench on another netlist
+   make gate-sim GATE_NETLIST=rtl                   # bench on the RTL in Verilator
+
+``scripts/gate.sh`` compiles the bench, the netlist, the standard-cell models of the PDK
+(``sg13g2_stdcell/verilog``) and the SRAM macro models of the PDK (``sg13g2_sram/verilog``) with
+``iverilog -gno-specify -DFUNCTIONAL``. The macros need ``FUNCTIONAL`` because their timing view
+feeds the memory core from nets that only the specify block drives. The script turns the plain
+``#define`` lines of ``include/mrl_regs.h`` into Verilog parameters (``build/gate/mrl_regs.vh``), so
+the bench uses the header's names and values. It fails when the netlist is missing, the compile
+fails, the simulator exits with an error, any ``FAIL`` line appears, or a test prints no ``PASS``
+line. The target is not part of CI.
+
+The bench is plain Verilog. It runs the clock at 81.84 MHz and holds ``i_rst_n`` low for 16 cycles
+with every input driven. Samples start in cycle 3, one strobe in five, with random 2-bit values from
+a fixed seed, and ``i_event`` stays low. Every APB access waits for ``o_pready``. The bench prints
+progress lines, then ``PASS gate.<name>`` or ``FAIL gate.<name>: <reason>`` for each test, and a
+cycle watchdog prints ``FAIL gate.timeout``.
+
+======================= ==========================================================================
+Test                    What it checks
+======================= ==========================================================================
+``first_access``        An ``ID`` read whose setup phase is in the first cycle after reset, then
+                        ``VERSION``, and ``TIME_CYCLE`` against the bench's own cycle count.
+``channel_start``       A track START of channel 0 with the seed of PRN 1, 40 samples ahead.
+                        ``CH_STATUS_0`` must show mode track and tag 1.
+``epoch_record``        A one-shot epoch on the channel's 100th sample. The 86 words of the record
+                        must all be known. The header must carry the requested index, the cycle of
+                        that sample's strobe and sequence 0. Channel 0 must match its chip, code
+                        fraction and carrier phase computed from the start values, and channels 1 to
+                        15 must be zero. ``MEAS_LEVEL`` must be 0 after the pops, and
+                        ``EPOCH_READY`` must raise ``o_irq``.
+``pps_edge``            A width and guard of 16 cycles, a first edge 600 cycles ahead and an offset
+                        of 1.5 cycles that applies at once. ``PPS_NEXT`` must show the moved target,
+                        ``o_pps`` must rise within one cycle of the predicted edge and stay high for
+                        16 cycles, ``PPS_EDGE`` must equal the predicted cycle and
+                        ``PPS_RESIDUAL`` must read 0x8000. Clearing ``INT_STATUS`` must bring
+                        ``o_irq`` low.
+``reset_outputs``       Over the whole run, ``o_pready``, ``o_pps`` and ``o_irq`` must be low from
+                        the first clock edge in reset, ``o_pready``, ``o_pslverr``, ``o_irq`` and
+                        ``o_pps`` must be known in every cycle from cycle 0, and ``o_prdata`` must
+                        be known whenever ``o_pready`` is high.
+======================= ==========================================================================
+
+Verilator has only two states, so the X checks cannot fail on the RTL. They are meaningful only on
+the netlist. The simulation has zero delay, because timing is left to static timing analysis.
+
+======================================= ================ ======== ====== ===========
+Run                                     Source           Result   Cycles Run time
+======================================= ================ ======== ====== ===========
+``make gate-sim GATE_NETLIST=rtl``      RTL, Verilator   5 PASS   1,169  under 1 s
+======================================= ================ ======== ====== ===========
