@@ -280,13 +280,15 @@ module mrl_gate_tb;
 
   // Write and expect no error, counting a refusal against the running test
   task write_checked;
+    input [8*16-1:0] name;
     input [11:0] address;
     input [31:0] data;
     inout integer errors;
     begin
       apb_write(address, data);
       if (access_error !== 1'b0) begin
-        $display("FAIL gate.write: 0x%h <= 0x%h refused in cycle %0d", address, data, access_cycle);
+        $display("FAIL gate.%0s: write of 0x%h to 0x%h refused in cycle %0d", name, data, address,
+                 access_cycle);
         errors = errors + 1;
       end
     end
@@ -363,24 +365,27 @@ module mrl_gate_tb;
     verdict("first_access", access_errors);
 
     // Stage and issue a track start of channel 0 on PRN 1
-    write_checked(MRL_INT_ENABLE, MRL_INT_EPOCH_READY_MASK | MRL_INT_PPS_MASK, start_errors);
+    write_checked("channel_start", MRL_INT_ENABLE, MRL_INT_EPOCH_READY_MASK | MRL_INT_PPS_MASK,
+                  start_errors);
     start_index = samples_before(cycle) + START_LEAD_SAMPLES;
-    write_checked(MRL_CMD_SEED, PRN1_SEED, start_errors);
-    write_checked(MRL_CMD_START_LO, start_index, start_errors);
-    write_checked(MRL_CMD_START_HI, 32'h0, start_errors);
-    write_checked(MRL_CMD_CODE_PHASE, CODE_PHASE, start_errors);
-    write_checked(MRL_CMD_CODE_STEP, CODE_STEP, start_errors);
-    write_checked(MRL_CMD_CARRIER_STEP, CARRIER_STEP, start_errors);
-    write_checked(MRL_CMD_CARRIER_PHASE, CARRIER_PHASE, start_errors);
-    write_checked(MRL_CMD_CONFIG, MRL_MODE_TRACK << MRL_CMD_CONFIG_MODE_SHIFT, start_errors);
-    write_checked(MRL_CMD_ISSUE, MRL_OP_START << MRL_CMD_ISSUE_OP_SHIFT, start_errors);
+    write_checked("channel_start", MRL_CMD_SEED, PRN1_SEED, start_errors);
+    write_checked("channel_start", MRL_CMD_START_LO, start_index, start_errors);
+    write_checked("channel_start", MRL_CMD_START_HI, 32'h0, start_errors);
+    write_checked("channel_start", MRL_CMD_CODE_PHASE, CODE_PHASE, start_errors);
+    write_checked("channel_start", MRL_CMD_CODE_STEP, CODE_STEP, start_errors);
+    write_checked("channel_start", MRL_CMD_CARRIER_STEP, CARRIER_STEP, start_errors);
+    write_checked("channel_start", MRL_CMD_CARRIER_PHASE, CARRIER_PHASE, start_errors);
+    write_checked("channel_start", MRL_CMD_CONFIG, MRL_MODE_TRACK << MRL_CMD_CONFIG_MODE_SHIFT,
+                  start_errors);
+    write_checked("channel_start", MRL_CMD_ISSUE, MRL_OP_START << MRL_CMD_ISSUE_OP_SHIFT,
+                  start_errors);
     $display("gate: channel 0 start issued in cycle %0d for sample %0d", access_cycle, start_index);
 
     // Arm one epoch a short time after the start
     epoch_index = start_index + EPOCH_SAMPLES - 1;
-    write_checked(MRL_EPOCH_ONESHOT_LO, epoch_index, epoch_errors);
-    write_checked(MRL_EPOCH_ONESHOT_HI, 32'h0, epoch_errors);
-    write_checked(MRL_EPOCH_CONTROL, MRL_EPOCH_CONTROL_ONESHOT_MASK, epoch_errors);
+    write_checked("epoch_record", MRL_EPOCH_ONESHOT_LO, epoch_index, epoch_errors);
+    write_checked("epoch_record", MRL_EPOCH_ONESHOT_HI, 32'h0, epoch_errors);
+    write_checked("epoch_record", MRL_EPOCH_CONTROL, MRL_EPOCH_CONTROL_ONESHOT_MASK, epoch_errors);
     $display("gate: epoch armed in cycle %0d for sample %0d", access_cycle, epoch_index);
 
     // Check the channel once the command has applied
@@ -395,14 +400,14 @@ module mrl_gate_tb;
     verdict("channel_start", start_errors);
 
     // Schedule a PPS edge, then move it by one and a half cycles
-    write_checked(MRL_PPS_WIDTH, PPS_WIDTH, pps_errors);
-    write_checked(MRL_PPS_GUARD, PPS_GUARD, pps_errors);
+    write_checked("pps_edge", MRL_PPS_WIDTH, PPS_WIDTH, pps_errors);
+    write_checked("pps_edge", MRL_PPS_GUARD, PPS_GUARD, pps_errors);
     pps_start = cycle + PPS_LEAD;
-    write_checked(MRL_PPS_START_LO, pps_start, pps_errors);
-    write_checked(MRL_PPS_START_HI, 32'h0, pps_errors);
-    write_checked(MRL_PPS_CONTROL, MRL_PPS_CONTROL_ENABLE_MASK, pps_errors);
-    write_checked(MRL_PPS_OFFSET_LO, PPS_OFFSET, pps_errors);
-    write_checked(MRL_PPS_OFFSET_HI, 32'h0, pps_errors);
+    write_checked("pps_edge", MRL_PPS_START_LO, pps_start, pps_errors);
+    write_checked("pps_edge", MRL_PPS_START_HI, 32'h0, pps_errors);
+    write_checked("pps_edge", MRL_PPS_CONTROL, MRL_PPS_CONTROL_ENABLE_MASK, pps_errors);
+    write_checked("pps_edge", MRL_PPS_OFFSET_LO, PPS_OFFSET, pps_errors);
+    write_checked("pps_edge", MRL_PPS_OFFSET_HI, 32'h0, pps_errors);
     pps_edge = pps_start + (PPS_OFFSET + 32'hFFFF) / 32'h10000;
     $display("gate: PPS edge expected in cycle %0d", pps_edge);
     apb_read(MRL_PPS_NEXT_LO, read_data);
@@ -551,7 +556,7 @@ module mrl_gate_tb;
     end
 
     // Clear the interrupts and expect o_irq low
-    write_checked(MRL_INT_STATUS, MRL_INT_ALL_MASK, pps_errors);
+    write_checked("pps_edge", MRL_INT_STATUS, MRL_INT_ALL_MASK, pps_errors);
     wait_cycles(2);
     if (irq !== 1'b0) begin
       $display("FAIL gate.pps_edge: o_irq %b after INT_STATUS was cleared", irq);
