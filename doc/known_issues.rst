@@ -101,6 +101,10 @@ Missed or unmeasured targets
    * - CI time
      - The full CI run (lint, elaboration, tests, proofs, coverage and mutants) takes longer than the
        aim of half an hour on 2 cores.
+   * - Gate-level check of the netlist (``make gate-sim``)
+     - Not run on a netlist made with the committed flow settings, which refuse the design at the
+       memory limit. The bench passes on the RTL and on a netlist of the same RTL synthesized with
+       ``SYNTH_MEMORY_MAX_BITS=16384`` given on the command line of the flow.
 
 Weaknesses and untested paths
 -----------------------------
@@ -166,6 +170,12 @@ Weaknesses and untested paths
      - The loop bench checks bit sync, data bits and their end sample indices for dumps of 1, 2, 4,
        5, 10 and 20 ms. The sample-level runs through the whole block (``e2e.cold_start``) cover one
        dump length.
+   * - Gate-level bench on the RTL
+     - Verilator has only two states, so the X checks of ``make gate-sim GATE_NETLIST=rtl`` cannot
+       fail. They are meaningful only on the netlist in Icarus.
+   * - Gate-level PPS edge
+     - The bench accepts a rise of ``o_pps`` within one cycle of the predicted edge, while the
+       specification fixes the cycle. ``PPS_EDGE`` is compared exactly.
    * - Leak prediction after a long search
      - A long search measures every detected PRN again on a fresh capture before the
        cross-correlation check, but each PRN on its own capture, so the strong PRN's code phase can
