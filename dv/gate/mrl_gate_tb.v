@@ -28,7 +28,7 @@ module mrl_gate_tb;
   localparam [31:0] CODE_PHASE = 32'h2468ACE0;
   localparam [31:0] CODE_STEP = 32'h10000400;
   localparam [31:0] CARRIER_STEP = 32'hFFF80000;
-  localparam [31:0] CARRIER_PHASE = 32'h40000000;
+  localparam [31:0] CARRIER_PHASE = 32'h01000000;
 
   // PPS schedule
   localparam integer PPS_WIDTH = 16;
