@@ -1000,11 +1000,11 @@ the netlist. The simulation has zero delay, because timing is left to static tim
 ======================================= ================ ======== ====== ===========
 Run                                     Source           Result   Cycles Run time
 ======================================= ================ ======== ====== ===========
-``make gate-sim GATE_NETLIST=rtl``      RTL, Verilator   5 PASS   1,169  under 1 s
-``make gate-sim GATE_NETLIST=<probe>``  netlist, Icarus  5 PASS   1,169  266 s
+``make gate-sim GATE_NETLIST=rtl``      RTL, Verilator   5 PASS   1,169  44 s
+``make gate-sim GATE_NETLIST=<probe>``  netlist, Icarus  5 PASS   1,169  254 s
 ======================================= ================ ======== ====== ===========
 
 The netlist run used the RTL of this tree, synthesized by the flow with ``SYNTH_MEMORY_MAX_BITS=16384``
 given on its command line, because the committed settings refuse the design at the default limit.
-Its 266 s are 77 s of compile and about 190 s of simulation, most of it spent loading the netlist.
+Its 254 s are 68 s of compile and 186 s of simulation, most of it spent loading the netlist.
 It is not a result of ``make synth``.
