@@ -17,7 +17,7 @@ VERILATOR_SIM_FLAGS = --binary --timing --assert $(VERILATOR_JOBS) -Wno-fatal -W
 BENCH_FILES := $(sort $(wildcard dv/*/bench.mk))
 BENCHES := $(patsubst dv/%/bench.mk,%,$(BENCH_FILES))
 
-.PHONY: all lint elab test formal mutants mutants-draw coverage synth synth-acq pnr model clean
+.PHONY: all lint elab test formal mutants mutants-draw coverage synth synth-acq gate-sim pnr model clean
 
 all: lint elab test
 
@@ -67,6 +67,10 @@ synth-acq:
 pnr:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit, for example make pnr UNIT=mrl_fe"; exit 1; }
 	@NUM_CORES=$(NUM_CORES) scripts/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
+# Simulate the synthesized netlist from X in Icarus (GATE_NETLIST=rtl runs the bench on the RTL in Verilator)
+GATE_NETLIST ?= $(BUILD)/synth/flow/results/ihp-sg13g2/mrl_top/base/1_2_yosys.v
+gate-sim:
+	@scripts/gate.sh $(BUILD)/gate $(GATE_NETLIST)
 
 clean:
 	rm -rf $(BUILD)

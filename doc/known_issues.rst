@@ -141,6 +141,10 @@ Missed or unmeasured targets
        an hour. The machine had 8 cores and other builds loaded it (load average 10 to 39), so the
        figure is pessimistic. ``make test`` took 1,030 s and ``make mutants`` 1,043 s. Coverage is no
        longer part of CI and is run by hand.
+   * - Gate-level check of the netlist (``make gate-sim``)
+     - Not run on a netlist made with the committed flow settings, which refuse the design at the
+       memory limit. The bench passes on the RTL and on a netlist of the same RTL synthesized with
+       ``SYNTH_MEMORY_MAX_BITS=16384`` given on the command line of the flow.
 
 Weaknesses and untested paths
 -----------------------------
@@ -220,6 +224,12 @@ Weaknesses and untested paths
        ``syn/constraint.sdc`` and ``dv/fft/synth.sdc`` use ``set clock_period``, so ABC maps with a
        period of 0. A trial on one twiddle multiplier datapath with the period given gave the same
        cell count. The full design was not tried.
+   * - Gate-level bench on the RTL
+     - Verilator has only two states, so the X checks of ``make gate-sim GATE_NETLIST=rtl`` cannot
+       fail. They are meaningful only on the netlist in Icarus.
+   * - Gate-level PPS edge
+     - The bench accepts a rise of ``o_pps`` within one cycle of the predicted edge, while the
+       specification fixes the cycle. ``PPS_EDGE`` is compared exactly.
    * - Leak prediction after a long search
      - A long search measures every detected PRN again on a fresh capture before the
        cross-correlation check, but each PRN on its own capture, so the strong PRN's code phase can
