@@ -80,6 +80,7 @@ module mrl_gate_tb;
   integer        reset_edges;
   integer        random_state;
   integer        access_cycle;
+  integer        first_access_cycle;
   reg            access_error;
 
   integer        reset_errors;
@@ -94,7 +95,7 @@ module mrl_gate_tb;
   integer        pps_fall_cycle;
 
   reg     [31:0] read_data;
-  reg     [31:0] record           [0:MRL_REC_WORDS-1];
+  reg     [31:0] record             [0:MRL_REC_WORDS-1];
   integer        start_index;
   integer        epoch_index;
   integer        pps_start;
@@ -232,6 +233,7 @@ module mrl_gate_tb;
       @(negedge clk);
       penable = 1'b1;
       #(SETTLE_NS);
+      first_access_cycle = cycle;
       while (pready !== 1'b1) begin
         @(negedge clk);
         #(SETTLE_NS);
@@ -258,6 +260,7 @@ module mrl_gate_tb;
       @(negedge clk);
       penable = 1'b1;
       #(SETTLE_NS);
+      first_access_cycle = cycle;
       while (pready !== 1'b1) begin
         @(negedge clk);
         #(SETTLE_NS);
@@ -351,10 +354,11 @@ module mrl_gate_tb;
     end
 
     // Compare the cycle counter with the bench count
+    // A read takes its value in its first access cycle, whether or not it has a wait state.
     apb_read(MRL_TIME_CYCLE_LO, read_data);
-    if (access_error !== 1'b0 || read_data !== access_cycle) begin
-      $display("FAIL gate.first_access: TIME_CYCLE_LO reads %0d in cycle %0d", read_data,
-               access_cycle);
+    if (access_error !== 1'b0 || read_data !== first_access_cycle) begin
+      $display("FAIL gate.first_access: TIME_CYCLE_LO reads %0d, taken in cycle %0d", read_data,
+               first_access_cycle);
       access_errors = access_errors + 1;
     end
     apb_read(MRL_TIME_CYCLE_HI, read_data);
