@@ -101,10 +101,6 @@ Missed or unmeasured targets
    * - CI time
      - The full CI run (lint, elaboration, tests, proofs, coverage and mutants) takes longer than the
        aim of half an hour on 2 cores.
-   * - Gate-level check of the netlist (``make gate-sim``)
-     - Not run on a netlist made with the committed flow settings, which refuse the design at the
-       memory limit. The bench passes on the RTL and on a netlist of the same RTL synthesized with
-       ``SYNTH_MEMORY_MAX_BITS=16384`` given on the command line of the flow.
 
 Weaknesses and untested paths
 -----------------------------

@@ -997,14 +997,17 @@ Test                    What it checks
 Verilator has only two states, so the X checks cannot fail on the RTL. They are meaningful only on
 the netlist. The simulation has zero delay, because timing is left to static timing analysis.
 
-======================================= ================ ======== ====== ===========
-Run                                     Source           Result   Cycles Run time
-======================================= ================ ======== ====== ===========
-``make gate-sim GATE_NETLIST=rtl``      RTL, Verilator   5 PASS   1,169  44 s
-``make gate-sim GATE_NETLIST=<probe>``  netlist, Icarus  5 PASS   1,169  254 s
-======================================= ================ ======== ====== ===========
+============================================= =============== ====== ====== ========
+Run                                           Source          Result Cycles Run time
+============================================= =============== ====== ====== ========
+``make gate-sim GATE_NETLIST=rtl``            RTL, Verilator  5 PASS 1,169  41 s
+``make gate-sim GATE_NETLIST=<raised-limit>`` netlist, Icarus 5 PASS 1,169  238 s
+``make gate-sim GATE_NETLIST=<later-state>``  netlist, Icarus 5 PASS 1,265  175 s
+============================================= =============== ====== ====== ========
 
-The netlist run used the RTL of this tree, synthesized by the flow with ``SYNTH_MEMORY_MAX_BITS=16384``
-given on its command line, because the committed settings refuse the design at the default limit.
-Its 254 s are 68 s of compile and 186 s of simulation, most of it spent loading the netlist.
-It is not a result of ``make synth``.
+Run times include the build, and the two netlist runs shared the machine. The first netlist was
+made from the RTL of this tree with ``SYNTH_MEMORY_MAX_BITS=16384`` given on the flow's command
+line, because the committed settings refuse the design at the default limit, so it is not a result of
+``make synth``. The second was made by ``make synth`` with the committed settings from a later state
+of the RTL (514,940 standard cells and 29 SRAM macros in the netlist). In that state every read
+takes one wait state, which gives the longer run.
