@@ -141,10 +141,6 @@ Missed or unmeasured targets
        an hour. The machine had 8 cores and other builds loaded it (load average 10 to 39), so the
        figure is pessimistic. ``make test`` took 1,030 s and ``make mutants`` 1,043 s. Coverage is no
        longer part of CI and is run by hand.
-   * - Gate-level check of the netlist (``make gate-sim``)
-     - Not run on a netlist made with the committed flow settings, which refuse the design at the
-       memory limit. The bench passes on the RTL and on a netlist of the same RTL synthesized with
-       ``SYNTH_MEMORY_MAX_BITS=16384`` given on the command line of the flow.
 
 Weaknesses and untested paths
 -----------------------------
