@@ -71,7 +71,8 @@ Plan review
      - high
      - The leak is predicted by correlating a clean replica of the strong PRN with the weak PRN's code,
        and the candidate is demoted only when code phase and level match the prediction.
-     - ``acq.strong_xcorr`` and ``acq.strong_with_weak`` (both fail, see the known issues)
+     - ``acq.strong_xcorr``, ``acq.strong_with_weak`` and their 1 ms variants (fail, see the known
+       issues)
    * - The 128-entry FFT delay line named a dual-port macro that does not exist.
      - medium
      - A 256 x 32 dual-port macro with 128 entries used.
@@ -199,9 +200,23 @@ fixed at its cause unless the last column says it is open.
      - None needed so far. The measured cold search takes 35.59 ms. With every PRN detected and the
        cross-correlation check on, it may pass 40 ms, which is listed in the known issues.
      - ``acq.cold_timing``
-   * - The cross-correlation check predicts the leak from a clean replica at exactly the frequency
-       difference, which misses the observed leak at 10 ms coherent time, and a weak satellite's best
-       cell can be a strong satellite's leak.
+   * - At T = 10 ms the check put the leak of PRN 2 into PRN 14 at code phase 900 and the observed
+       leak lay at 1,307. The leak of two 1 ms codes lies on lines 1 kHz apart, and the code-phase
+       profile of one line has several maxima of nearly equal level. The observed code phase holds
+       0.82 of the predicted maximum (model trace of ``acq.strong_xcorr`` in ``make test-acq``), and
+       the fractional code phase of PRN 2 (846.33 samples) decides which maximum wins, so comparing
+       the positions of the two maxima fails. A frequency error of a few hertz is not the cause,
+       since one line's profile does not move with it. The replica was also built at code phase 0
+       and shifted after the correlation, which is wrong off a line because the wipe is not
+       periodic within the block. At T = 1 ms the RTL keeps the leaks on PRNs 7 and 23 (2.6 and
+       3.5 kHz from PRN 2), while the model, with the replica at PRN 2's code phase, puts both
+       predicted maxima exactly at the observed code phases (``acq.strong_xcorr_1ms``). Finally a
+       leak could take a weak satellite's best cell before the check.
      - high
-     - Open, listed in the known issues.
-     - ``acq.strong_xcorr``, ``acq.strong_with_weak``
+     - The specification now starts the replica at the strong PRN's code phase, runs it at the
+       frequency difference moved toward the nearest line by the strong PRN's frequency uncertainty,
+       reads the prediction at the candidate's own code phase within one sample, and adds the
+       cell's floor to it. Each PRN keeps four candidate cells and reports the first that is not a
+       leak. The model follows it, and the RTL does not yet.
+     - ``acq.strong_xcorr``, ``acq.strong_with_weak``, ``acq.strong_xcorr_1ms``,
+       ``acq.strong_with_weak_1ms`` (fail, see the known issues)

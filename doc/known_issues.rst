@@ -21,17 +21,28 @@ Failing tests
        at this level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed
        gives 94 (RMS error 9.5 Hz).
    * - ``acq.strong_xcorr``
-     - A 60 dB-Hz satellite leaks into PRN 14, which is reported. The cross-correlation check
-       predicts the leak from a clean replica at exactly the frequency difference, and at T = 10 ms
-       the leak's code phase moves with a few hertz of frequency error, so the prediction lands 407
-       samples from the observed leak and the PRN is not demoted.
+     - The RTL still runs the earlier check, which takes each PRN's best cell only, compares the
+       position of the largest predicted leak with the observed peak and builds the replica at code
+       phase 0. The leaks on PRNs 14 and 15 are reported. The model follows the specification, and
+       its entries meet the test, so 5 entries differ from the RTL.
    * - ``coverage.cover_points``
      - 16 of the test plan's 22 cover points are not measured, because they need cover properties or
        covergroups in the top-level bench. The other 6 map to RTL branch arms and are hit.
    * - ``acq.strong_with_weak``
-     - A 40 dB-Hz satellite 20 dB below a strong one is hidden, because its best cell is chosen before
-       the cross-correlation check and a leak of the strong satellite near 1 kHz wins it. Leak-only
-       PRNs 9 and 22 are reported.
+     - The RTL still runs the earlier check (see ``acq.strong_xcorr``). The best cell of PRN 13 is a
+       leak of PRN 2 at 1,100 Hz, and the satellite at 40 dB-Hz is not reported. In the model it is
+       the fourth candidate (code phase 1,857, −300 Hz), behind three leaks, and it is reported, so
+       4 entries differ from the RTL.
+   * - ``acq.strong_xcorr_1ms``
+     - The RTL still runs the earlier check (see ``acq.strong_xcorr``). The leaks on PRNs 7 and 23
+       are reported. With the replica at the strong PRN's code phase, the model predicts both at
+       their observed code phase and demotes them, so 2 entries differ from the RTL.
+   * - ``acq.strong_with_weak_1ms``
+     - Fails in the model too. The satellite on PRN 13 at 42 dB-Hz, 20 dB below PRN 2, is not
+       detected, because at T = 1 ms the leak of PRN 2 on its own line reaches the weak satellite's
+       cell (370 Hz away) and raises that cell's second peak, so no candidate of PRN 13 passes the
+       ratio test and the check never examines it. The RTL also reports the leaks on PRNs 23 and 31,
+       which the model demotes (2 entries differ).
 
 Mutants
 -------
@@ -57,8 +68,10 @@ limit of two waivers. The others need a new test or an equivalence proof.
      - Survives ``e2e.*``. The reset value of the snapshot word slot is replaced at every capture
        start, so it is likely equivalent, but no proof has been run.
    * - ``mutants.16``
-     - Survives ``acq.*``. The saturated branch of the exponent-aligned compare in the
-       cross-correlation check is reached only with exponents far apart, which no test produces.
+     - Survives ``acq.*``, and no test can kill it. The saturated branch needs the right exponent to
+       exceed the left one by more than 96, but each is the sum of two 5-bit exponents and two
+       mantissa shifts of at most 16, so the difference is at most 94. The line goes away with the
+       exact compare of the new check, which the RTL does not have yet.
    * - ``mutants.19``
      - Survives ``fft.*``. The reset value of the transform direction is replaced by the first point
        of every transform, so it is likely equivalent, but no proof has been run.
@@ -82,7 +95,9 @@ Missed or unmeasured targets
    * - Cold search within 40 ms after the snapshot
      - Met at 35.59 ms with 8 detected PRNs and the cross-correlation check off (``acq.cold_timing``).
        Sub-bins double the cells at 1 ms and 1 kHz steps, so with all 32 PRNs detected and the check
-       on, the search may pass 40 ms. That case is not measured.
+       on, the search may pass 40 ms. That case is not measured, because the RTL does not yet run
+       the check that the specification now gives. That check costs 2 transforms per strong PRN and,
+       per PRN with a checked candidate, 1 plus one per checked candidate and strong PRN (at most 8).
    * - Timing at 81.84 MHz, slow corner
      - Not met. After pre-placement buffering, 18 endpoints in the acquisition drift multiplier fail
        by up to 0.762 ns, and the APB read path from ``i_paddr`` to ``o_prdata`` has 0.885 ns of slack,
@@ -115,8 +130,9 @@ Weaknesses and untested paths
      - Not tested. No counter can be preloaded and 2^32 cycles is out of reach in simulation, so only
        the holding registers are tested.
    * - Cross-correlation level test
-     - The observed peak includes the noise mean of N sums while the prediction is noise-free, so with
-       N above 1 a large margin is needed.
+     - The RTL compares the observed peak with the noise-free prediction alone, so with N above 1 a
+       large margin is needed. The specification adds the cell's floor to the prediction, and the
+       RTL does not have it yet.
    * - Long integrations
      - Tested at T = 2 ms and N = 6 and on one PRN and bin. A refused capture inside a cell is not
        tested.
@@ -167,7 +183,20 @@ Weaknesses and untested paths
        5, 10 and 20 ms. The sample-level runs through the whole block (``e2e.cold_start``) cover one
        dump length.
    * - Leak prediction after a long search
-     - A long search measures every detected PRN again on a fresh capture before the
-       cross-correlation check, but each PRN on its own capture, so the strong PRN's code phase can
-       drift between its capture and the weak PRN's (up to about 1.6 samples over 0.3 s at the largest
-       code Doppler).
+     - A long search measures every detected PRN again on a fresh capture, and every phase 1 cell has
+       its own captures, so the strong PRN's code phase and a weak candidate's code phase refer to
+       different captures (up to about 1.6 samples of code drift over 0.3 s at the largest code
+       Doppler, beyond the one sample that the check covers).
+   * - Cross-correlation candidates
+     - A PRN keeps four candidate cells. A strong satellite leaks on every 1 kHz line of the grid, so
+       a weak satellite behind four or more stronger leaks of its own PRN is lost. In
+       ``acq.strong_with_weak`` it is the fourth candidate, behind the leaks on the three lines of the
+       grid.
+   * - Cross-correlation check at T = 1 ms
+     - A leak reaches cells up to about 1 kHz from its line and raises the second peak of a weak
+       satellite's cell, so the weak satellite can fail the ratio test before the check sees it
+       (``acq.strong_with_weak_1ms``).
+   * - Cross-correlation margin
+     - With N = 1 the margin must be at least 128, since a noise maximum reaches about 8 floors. The
+       check then also demotes a real satellite whose peak is under 8 floors next to a strong one.
+       Only the two strongest detected PRNs are predicted.

@@ -676,53 +676,56 @@ trial.
 Tests
 -----
 
-=================== ======================================================================== =========
-Test                What it checks                                                           Covers
-=================== ======================================================================== =========
-busy_done           ``o_busy`` high from the cycle after the start until the cycle after     protocol
-                    ``o_done``, one ``o_done`` per search, status busy equal to ``o_busy``
-exact_basic         Two satellites, three PRNs, T = 1 ms, N = 2, phase 2: every entry exact  model
-exact_random        Six random settings (T, step, N including N above 10/T, span, center,    model
-                    ratio, phase 2, check, guard, margin) with one satellite and one PRN of
-                    noise, and the widest grid (span field 63 acting as 40): every entry
-                    exact
-cold_timing         32 PRNs x 21 bins, T = 1 ms, N = 1, three satellites: exact entries,     UC2
-                    cycles from ``i_snap_done`` to ``o_done`` at most 3,273,600 (40 ms)
-detect              6 trials at 42 dB-Hz, 1 ms x 10: at least 90% found, every entry exact   UC2
-false_alarm         4 PRN searches on a noise-only snapshot, 1 ms x 10: at most 1% reported  UC2
-bit_edge_1ms        Data sign change 4.5 ms into a 1 ms x 10 snapshot at 44 dB-Hz: found     corner
-bit_edge_10ms       Data sign change 3 ms into a 10 ms coherent block at 48 dB-Hz: found     corner
-                    within 125 Hz
-between_bins        Doppler 1,500 Hz, halfway between 1 kHz bins, 44 dB-Hz: found and        corner
-                    refined to within 100 Hz
-strong_xcorr        Satellite at 60 dB-Hz, all 32 PRNs at T = 10 ms over ±1.1 kHz with the   corner
-                    check enabled: no PRN without a signal reported
-strong_with_weak    As strong_xcorr with a real satellite 20 dB weaker: the weak one found   corner
-                    and not demoted, no PRN without a signal reported
-blind_zone          T = 10 ms, 250 Hz step, satellites at 40 dB-Hz 100 Hz and 125 Hz from    corner
-                    a bin: both found within 50 Hz
-abort               Abort in phase 1 (the six finished PRNs exact and unrefined, the rest    abort
-                    empty), in phase 2 (refined entries as the final model, the others as
-                    phase 1), and while the front end refuses the capture (done within 16
-                    cycles, every entry empty, ``capture_error`` set), then a full search
-start_busy          Starts while busy, during the capture and during the search: one         protocol
-                    ``o_done`` and the entries of the first settings
-reset_mid           Reset during phase 1: no ``o_done``, lock released, then an exact search reset
-capture_refused     Three refused requests: retried, ``capture_error`` set, entries exact    capture
-                    with the accepted start index
-long_integration    T = 2 ms, N = 6 (two captures a cell, code drift offsets, new            model
-                    measurement of the detected PRN), two PRNs: every entry exact, the
-                    satellite found
-long_refine         As long_integration with phase 2 (``test-acq-stats``)                    model
-map_dump            Exact search whose map and snapshot feed the NumPy check                 model
-directed            One search from plusargs (``+coherent``, ``+step``, ``+half``,           debug
-                    ``+noncoherent``, ``+mask``, ``+center``, ``+doppler``, ``+refine``,
-                    ``+xcorr``), not in the CI set. ``+model_trace`` prints the decisions of
-                    the cross-correlation check in the model
-detect_stats        40 trials as in detect (``test-acq-stats``)                              UC2
-false_alarm_stats   100 PRN searches on 25 noise-only snapshots (``test-acq-stats``)          UC2
-search_time_10      32 PRNs x 21 bins at 1 ms x 10, cycles after the snapshot                UC2
-=================== ======================================================================== =========
+==================== ======================================================================== =========
+Test                 What it checks                                                           Covers
+==================== ======================================================================== =========
+busy_done            ``o_busy`` high from the cycle after the start until the cycle after     protocol
+                     ``o_done``, one ``o_done`` per search, status busy equal to ``o_busy``
+exact_basic          Two satellites, three PRNs, T = 1 ms, N = 2, phase 2: every entry exact  model
+exact_random         Six random settings (T, step, N including N above 10/T, span, center,    model
+                     ratio, phase 2, check, guard, margin) with one satellite and one PRN of
+                     noise, and the widest grid (span field 63 acting as 40): every entry
+                     exact
+cold_timing          32 PRNs x 21 bins, T = 1 ms, N = 1, three satellites: exact entries,     UC2
+                     cycles from ``i_snap_done`` to ``o_done`` at most 3,273,600 (40 ms)
+detect               6 trials at 42 dB-Hz, 1 ms x 10: at least 90% found, every entry exact   UC2
+false_alarm          4 PRN searches on a noise-only snapshot, 1 ms x 10: at most 1% reported  UC2
+bit_edge_1ms         Data sign change 4.5 ms into a 1 ms x 10 snapshot at 44 dB-Hz: found     corner
+bit_edge_10ms        Data sign change 3 ms into a 10 ms coherent block at 48 dB-Hz: found     corner
+                     within 125 Hz
+between_bins         Doppler 1,500 Hz, halfway between 1 kHz bins, 44 dB-Hz: found and        corner
+                     refined to within 100 Hz
+strong_xcorr         Satellite at 60 dB-Hz, all 32 PRNs at T = 10 ms over ±1.1 kHz with the   corner
+                     check enabled (margin 128): no PRN without a signal reported
+strong_with_weak     As strong_xcorr with a real satellite 20 dB weaker: the weak one found   corner
+                     and not demoted, no PRN without a signal reported
+strong_xcorr_1ms     As strong_xcorr at 1 ms x 10, 1 kHz steps over ±4 kHz, ratio 1.75, with  corner
+                     the satellite at 62 dB-Hz
+strong_with_weak_1ms As strong_with_weak at 1 ms x 10, with the weak satellite at 42 dB-Hz    corner
+blind_zone           T = 10 ms, 250 Hz step, satellites at 40 dB-Hz 100 Hz and 125 Hz from    corner
+                     a bin: both found within 50 Hz
+abort                Abort in phase 1 (the six finished PRNs exact and unrefined, the rest    abort
+                     empty), in phase 2 (refined entries as the final model, the others as
+                     phase 1), and while the front end refuses the capture (done within 16
+                     cycles, every entry empty, ``capture_error`` set), then a full search
+start_busy           Starts while busy, during the capture and during the search: one         protocol
+                     ``o_done`` and the entries of the first settings
+reset_mid            Reset during phase 1: no ``o_done``, lock released, then an exact search reset
+capture_refused      Three refused requests: retried, ``capture_error`` set, entries exact    capture
+                     with the accepted start index
+long_integration     T = 2 ms, N = 6 (two captures a cell, code drift offsets, new            model
+                     measurement of the detected PRN), two PRNs: every entry exact, the
+                     satellite found
+long_refine          As long_integration with phase 2 (``test-acq-stats``)                    model
+map_dump             Exact search whose map and snapshot feed the NumPy check                 model
+directed             One search from plusargs (``+coherent``, ``+step``, ``+half``,           debug
+                     ``+noncoherent``, ``+mask``, ``+center``, ``+doppler``, ``+refine``,
+                     ``+xcorr``), not in the CI set. ``+model_trace`` prints the decisions of
+                     the cross-correlation check in the model
+detect_stats         40 trials as in detect (``test-acq-stats``)                              UC2
+false_alarm_stats    100 PRN searches on 25 noise-only snapshots (``test-acq-stats``)          UC2
+search_time_10       32 PRNs x 21 bins at 1 ms x 10, cycles after the snapshot                UC2
+==================== ======================================================================== =========
 
 Results
 -------
@@ -750,15 +753,10 @@ NumPy map difference                         0.028, correlation      0.05
 Every entry of every search in both runs matched the model bit for bit, including the two failing
 tests below, whose failures are in the detection behaviour that the specification prescribes.
 
-``strong_xcorr`` fails. With a satellite on PRN 2 at 60 dB-Hz and 120 Hz, ``detect_ratio`` = 48,
-``guard_steps`` = 4 and ``xcorr_margin`` = 64, PRN 14 is reported at code phase 1,307 with a peak of
-1,091 (PRN 2 has 72,134). The check runs on PRN 14, but its leak cell puts the predicted leak at
-lag 54, so the predicted position is 900 and the observed peak is 407 samples away. The level test
-alone would have demoted it (observed 18.2 dB below PRN 2, predicted 20.7 dB below, margin 6 dB).
-
-``strong_with_weak`` fails. With a second satellite on PRN 13 at 40 dB-Hz and −310 Hz, the best cell
-of PRN 13 is a leak of PRN 2 at 1,100 Hz (code phase 1,647), which fails the ratio test, so the real
-satellite is not reported. PRNs 9 and 22, which have no signal, are reported.
+The four cross-correlation tests fail, because the RTL does not yet run the check of the
+specification. Their reasons are in the known issues. Each of them prints the decision of the
+model for every checked candidate: where the predicted leak is largest, its level at the
+candidate's code phase, and the observed peak over the prediction plus the floor.
 
 End-to-end bench
 ================

@@ -198,35 +198,120 @@ unchanged. ``refined`` is set at this point only when ``xcorr_enable`` is clear.
 Cross-correlation check
 -----------------------
 
-The check compares each weak detection with the leak that a strong detected PRN would produce in
-its cells, predicted from clean replicas. It follows phase 2, or phase 1 when ``refine_enable`` is
-clear, and is skipped after an abort. Below, P, E, n and f are the peak, exponent, code phase and
-frequency of an entry, and G is ``guard_steps``.
+The check decides whether a weak PRN's detection is the leak of a stronger detected PRN into its
+cells, and it lets a weak satellite that such a leak hides be reported. It follows phase 2, or
+phase 1 when ``refine_enable`` is clear, and is skipped after an abort. Below, P, E, n and f are the
+peak, exponent, code phase and frequency of an entry or a candidate, μ is the floor of a candidate,
+G is ``guard_steps`` and M is ``xcorr_margin``.
+
+Candidates
+~~~~~~~~~~
+
+Phase 1 keeps a list of up to four candidate cells per PRN, strongest first. Two cells are near
+when (n − n') mod 2048 is 0, 1, 2, 2046 or 2047. When a cell of the PRN is decided:
+
+* if listed candidates are near it, it replaces all of them when it is strictly stronger than each
+  (comparing A·2^E at the peak), and it is discarded otherwise,
+* if none is near, it is added when the list holds fewer than four candidates, or when it is
+  strictly stronger than the last one, which is then dropped.
+
+A cell is inserted behind every candidate that is at least as strong, so candidate 0 is always the
+best cell of the PRN. A candidate keeps the code phase, frequency, bin, peak, second peak,
+neighbours and exponent of its cell, and its floor μ = ⌊(Σ A[n]) / 2048⌋ over the 2,048 sums of
+the cell. A candidate passes the ratio test when its peak is above zero and
+32·peak ≥ ``detect_ratio``·second peak. The candidates cannot be read by firmware.
+
+For the check, candidate 0 of a PRN is its entry after phase 2 (or after the new measurement of a
+long search), with the floor of that cell, and it passes the ratio test when the entry is detected.
+The examined candidates of a PRN are those from candidate 0 up to the last one that passes the
+ratio test. A PRN without an entry or with no passing candidate has none.
+
+Strong PRNs and replica cells
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 1. The strong PRNs are q1, the detected PRN with the strongest peak (comparing P·2^E, the lowest
    PRN on a tie), and q2, the strongest of the others.
-2. A detected PRN p is checked against a strong PRN q when q is not p and
-   P_q·2^(E_q) > P_p·2^(E_p + G).
+2. An examined candidate c of PRN p is checked against a strong PRN q when q is not p and
+   P_q·2^(E_q) > P_c·2^(E_c + G).
 3. A replica cell is one block of T ms processed exactly like a phase 1 cell, except that the
    snapshot samples are replaced by a clean replica of a PRN r. Sample m of the block has
    x_i = +1 for chip bit 0 and −1 for chip bit 1 of replica sample (m mod 2048) of PRN r, and
    x_q = 0. The scale cell of q uses r = q, the code spectrum of q and F = 0, and gives the peak
-   S_q and exponent E_S. The leak cell of p and q uses r = q, the code spectrum of p and
-   F = f_p − f_q (32-bit wrap), and gives the peak L, its index n_L and exponent E_L.
+   S_q and exponent E_S. The leak cell of c and q uses the code spectrum of p, the frequency F_R
+   given below, and the replica of q delayed to q's code phase, so that sample m holds replica
+   sample ((m − n_q) mod 2048) of q. It gives the sums R[n] with exponent E_R.
 4. The cells run in this order: the code spectrum and scale cell of q1, then those of q2 when q2
-   exists, then for each checked p in increasing order the code spectrum of p followed by its
-   leak cell against q1 and its leak cell against q2, each only when p is checked against that PRN.
-   No cell runs when no PRN is checked.
-5. The leak cell demotes p when both hold:
+   exists, then for each PRN p in increasing order that has a checked candidate, the code spectrum
+   of p followed by the leak cells of its examined candidates in order, each against q1 and then q2
+   where it is checked against that PRN. No cell runs when no candidate is checked.
 
-   * (n_p − n_L − n_q) mod 2048 is 0, 1, 2, 2046 or 2047,
-   * 16·m(P_p)·m(S_q)·2^(E_p + E_S + k(P_p) + k(S_q)) ≤
-     M·m(P_q)·m(L)·2^(E_q + E_L + k(P_q) + k(L)), with M = ``xcorr_margin``.
+Leak prediction
+~~~~~~~~~~~~~~~
 
-   For a power v, k(v) is the number of its significant bits above bit 15 (0 when v < 2^16) and
-   m(v) = ⌊v / 2^k(v)⌋. A demoted entry has ``detected`` cleared and ``xcorr`` set, and its other
-   fields are kept.
-6. When every leak cell is decided, each PRN whose phase 2 finished has ``refined`` set.
+The product of two codes with a 1 ms period has its power only on lines 1 kHz apart. At T = 10 ms
+a cell sees mainly one line, and the code-phase profile of one line does not change with frequency,
+but its level falls to a null 100 Hz from the line. The leak cell is therefore run at the frequency
+difference moved toward the nearest line by at most the frequency uncertainty u of q. With
+Δ = f_c − f_q (32-bit wrap, signed),
+
+* l = ⌊(Δ·16,368 + 2^31) / 2^32⌋ is the nearest line,
+* e = Δ − 262,395·l,
+* u = ⌊d/2⌋ when ``refine_enable`` is set and ⌊D/2⌋ otherwise, with d and D from the grid table,
+* F_R = 262,395·l when −u ≤ e ≤ u, F_R = Δ − u when e > u, and F_R = Δ + u when e < −u.
+
+The replica must start at q's code phase rather than be shifted after the correlation, because
+the wipe is not periodic within the block when the difference lies off a line. The predicted level
+is read at the candidate's own code phase, L = max(R[(n_c − 1) mod 2048], R[n_c],
+R[(n_c + 1) mod 2048]), so that an error of one sample in either code phase is covered. The
+predicted leak in the candidate's cell is P_q·2^(E_q)·L·2^(E_R) / (S_q·2^(E_S)).
+
+Decision
+~~~~~~~~
+
+For a power v, k(v) is the number of its significant bits above bit 15 (0 when v < 2^16) and
+m(v) = ⌊v / 2^k(v)⌋. The candidate c is a leak of q when
+
+16·m(P_c)·m(S_q)·2^(E_c + E_S + k(P_c) + k(S_q)) ≤
+M·(m(P_q)·m(L)·2^(E_q + E_R + k(P_q) + k(L)) + m(S_q)·m(μ_c)·2^(E_S + E_c + k(S_q) + k(μ_c))),
+
+computed exactly. That is, the candidate is a leak when its peak is at most M/16 times the
+predicted leak plus its own floor. The floor term carries the noise of the N sums, which the
+noise-free replica cannot predict. A candidate that is checked against no strong PRN is not a leak,
+and a candidate is a leak when it is a leak of q1 or of q2.
+
+The examined candidates of each PRN are then taken in order, and the first one that is not a leak
+decides:
+
+* candidate 0, or no examined candidate: the entry is unchanged,
+* candidate i > 0 that passes the ratio test: the entry takes the code phase, frequency, bin, peak,
+  second peak, neighbours and exponent of candidate i, with ``detected`` and ``xcorr`` set,
+* candidate i > 0 that fails the ratio test, or every examined candidate a leak: the entry keeps its
+  fields, with ``detected`` cleared and ``xcorr`` set.
+
+When every leak cell is decided, each PRN whose phase 2 finished and whose entry did not move to
+another candidate has ``refined`` set. An entry that moved to candidate i > 0 has the phase 1
+frequency of that cell and stays unrefined, so a handover refuses it.
+
+M must be at least 128 when N = 1. The largest of 2,048 noise sums of one block is about
+ln 2048 ≈ 7.6 times their mean, so with a smaller margin a noise peak in a cell next to a leak is
+not explained and, once the leaks ahead of it are skipped, can pass a low ``detect_ratio``. With
+M = 128 a real satellite is kept when its peak exceeds 8 times the predicted leak at its own code
+phase plus its floor, which a satellite 20 dB below a 60 dB-Hz one meets at T = 10 ms and N = 1 and
+at T = 1 ms and N = 10 from 42 dB-Hz.
+
+Limits
+~~~~~~
+
+* A candidate within 2 samples of a stronger cell of the same PRN is not kept, so a weak satellite
+  at the code phase of a stronger leak of its own PRN is lost.
+* Only four candidates are kept, so a weak satellite behind four or more leaks of its PRN is lost.
+* Only the two strongest detected PRNs are predicted. The leak of a third strong PRN is not
+  recognized.
+* A weak candidate that is reached after leaks has its own ratio test at ``detect_ratio``, so each
+  leak that is skipped gives noise one more chance to pass.
+* In a long search every cell of phase 1 has its own captures, and the strong PRN's code phase is
+  taken from its new measurement, so the lag between the two is not exact (up to about 1.6 samples
+  of code drift over 0.3 s at the largest code Doppler).
 
 Result entry
 ------------
@@ -235,12 +320,13 @@ Result entry
 Field                Bits    Description
 ==================== ======= ============================================================
 ``valid``            1       The entry was written during the last search
-``detected``         1       The ratio test of phase 1 passed and the PRN was not demoted
+``detected``         1       The reported cell passed the ratio test and is not a leak
 ``refined``          1       Phase 2 finished, and the check too when enabled
-``xcorr``            1       The PRN was demoted by the cross-correlation check
+``xcorr``            1       The check found a leak in the PRN's best cell (with ``detected``
+                             set, the entry moved to a weaker candidate)
 ``code_phase``       11      n* of the kept result, in 2.048 Msps samples
 ``frequency``        32      Signed frequency of the kept result, carrier NCO units
-``bin``              7       Bin of the best phase 1 cell
+``bin``              7       Bin of the best phase 1 cell, or of the reported candidate
 ``peak``             32      A[n*] of the kept result
 ``second_peak``      32      Second peak of the kept result
 ``peak_before``      32      A[(n* − 1) mod 2048]

@@ -84,7 +84,7 @@ Bits   Field         Description
 ====== ============= ====================================================================
 7:0    detect_ratio  Ratio of peak to second peak power, unsigned with 5 fraction bits
 11:8   guard_steps   Cross-correlation guard G in 3 dB steps (power ratio 2^G)
-23:16  xcorr_margin  Margin over the predicted leak level, unsigned with 4 fraction bits
+23:16  xcorr_margin  Margin over the predicted leak plus the floor, 4 fraction bits
 ====== ============= ====================================================================
 
 A PRN is detected when ``32 * peak >= detect_ratio * second_peak``.
@@ -125,7 +125,7 @@ Bits    Field       Description
 0       valid       The entry was written by the last search
 1       detected    The ratio test passed and the PRN was not demoted
 2       refined     Phase 2 finished, and the cross-correlation check too when enabled
-3       xcorr       The PRN was demoted as a cross-correlation of a stronger PRN
+3       xcorr       The check found a leak in the best cell of the PRN
 14:8    bin         Bin of the best phase 1 cell
 20:16   exponent    Power exponent of the entry
 ======= =========== ==================================================================

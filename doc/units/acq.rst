@@ -84,6 +84,20 @@ port and the table ports while ``mrl_acq_ctrl`` waits in its check state. It sca
 (strongest two PRNs, then the guard test per PRN), issues the scale and leak cells, decides each
 leak cell with 16-bit mantissas and two-stage products, and finally marks the entries refined.
 
+This sequencer still runs the earlier rule, which takes the best cell of each PRN, builds the
+replica at code phase 0 and compares the position of the largest predicted leak with the observed
+peak. The check of the specification needs these parts, none of which is built yet:
+
+* a candidate list of four cells for the PRN being searched, filled from the decided cells of
+  phase 1 and written to SRAM at the end of the PRN (three candidates beyond the entry, about 220
+  bits each, for 32 PRNs fit a 1P 512x64 macro at four words a candidate),
+* the floor of every decided cell, summed from the power stream beside the peak list,
+* a start of the replica generator at the strong PRN's code phase, which means stepping G1 and G2
+  ahead by up to 1,022 chips before the first group,
+* the frequency of each leak cell moved toward the nearest line, and a capture of the three sums
+  around the candidate's code phase from the power stream of that cell,
+* the exact compare of the decision and the walk over the examined candidates.
+
 The sequencer issues one job per transform to the feeder. The tag of a job (kind, PRN, bin,
 frequency, block flags and, later, the pre-shift) travels through two tag queues beside the
 engines and reaches the power stage with the data. Cell results arrive at most once per 2,048

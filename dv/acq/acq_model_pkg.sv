@@ -9,6 +9,8 @@ package acq_model_pkg;
   localparam int LOG2_POINTS = 11;
   localparam longint PHASE_MASK = (64'd1 << 39) - 1;
   localparam int MS_SAMPLES_SNAP = 2048;
+  localparam int CANDIDATES = 4;
+  localparam longint LINE_STEP = 262395;
 
   // Complex block of one transform
   class acq_points;
@@ -142,9 +144,12 @@ package acq_model_pkg;
     longint second;
     longint lower_neighbour;
     longint upper_neighbour;
+    longint floor_level;
     int exponent;
     longint sum[POINTS];
     longint start_index;
+    bit [31:0] frequency;
+    int bin;
 
     function bit stronger_than(acq_cell other);
       return (peak << exponent) > (other.peak << other.exponent);
@@ -247,6 +252,8 @@ package acq_model_pkg;
     acq_result_t results[PRN_COUNT];
     acq_result_t phase1_results[PRN_COUNT];
     acq_cell kept[PRN_COUNT];
+    acq_cell candidates[PRN_COUNT][$];
+    bit moved[PRN_COUNT];
     bit saturated;
     int detected_count;
     int transforms;
@@ -265,9 +272,11 @@ package acq_model_pkg;
     bit long_search;
     acq_snapshot captures[$];
 
+    static bit trace_checks = 0;
+
     function new();
       dump_prn = -1;
-      trace = $test$plusargs("model_trace");
+      trace = $test$plusargs("model_trace") || trace_checks;
       code_spectrum = new();
     endfunction
 
@@ -285,7 +294,8 @@ package acq_model_pkg;
     endfunction
 
     // Wipe, fold and correlate one block, return its power and exponent
-    function int block_power(int block, bit [31:0] frequency, int replica_prn, output longint power[POINTS]);
+    function int block_power(int block, bit [31:0] frequency, int replica_prn, int replica_phase,
+                            output longint power[POINTS]);
       acq_points fold, spectrum, product, z;
       longint inc, phase;
       int largest, shift, gain, offset;
@@ -303,7 +313,7 @@ package acq_model_pkg;
       for (int m = 0; m < coherent * POINTS; m++) begin
         int xi, xq, c, s, p;
         if (replica_prn >= 0) begin
-          xi = (code.chip_value[((2 * (m % POINTS) + 1) * 1023) / 4096] < 0) ? -1 : 1;
+          xi = (code.chip_value[((2 * ((m - replica_phase + POINTS) % POINTS) + 1) * 1023) / 4096] < 0) ? -1 : 1;
           xq = 0;
         end else begin
           xi = snapshot.sample_i(offset + m);
@@ -363,7 +373,7 @@ package acq_model_pkg;
     endfunction
 
     // Accumulate the blocks of one cell and find its peaks
-    function acq_cell run_cell(bit [31:0] frequency, int block_count, int replica_prn);
+    function acq_cell run_cell(bit [31:0] frequency, int block_count, int replica_prn, int replica_phase = 0);
       acq_cell candidate;
       longint power[POINTS];
       longint shifted[POINTS];
@@ -380,7 +390,7 @@ package acq_model_pkg;
           if (j == 0) candidate.start_index = snapshot.start_index;
           drift = code_drift(frequency, j / capture_blocks);
         end
-        e = block_power(j % capture_blocks, frequency, replica_prn, power);
+        e = block_power(j % capture_blocks, frequency, replica_prn, replica_phase, power);
         foreach (power[n]) shifted[(n+drift)%POINTS] = power[n];
         if (j == 0) begin
           candidate.exponent = e;
@@ -425,6 +435,9 @@ package acq_model_pkg;
       candidate.second = second;
       candidate.lower_neighbour = candidate.sum[(best + POINTS - 1) % POINTS];
       candidate.upper_neighbour = candidate.sum[(best + 1) % POINTS];
+      candidate.floor_level = 0;
+      for (int n = 0; n < POINTS; n++) candidate.floor_level += candidate.sum[n];
+      candidate.floor_level = candidate.floor_level >> LOG2_POINTS;
     endfunction
 
     function void fill_entry(int prn_index, acq_cell candidate, bit [31:0] frequency, int bin);
@@ -492,25 +505,24 @@ package acq_model_pkg;
       foreach (results[k]) results[k] = '0;
       plan_grid();
       foreach (refined_done[k]) refined_done[k] = 0;
+      foreach (moved[k]) moved[k] = 0;
 
       for (int prn = 0; prn < PRN_COUNT; prn++) begin
         acq_cell best;
-        int best_cell;
+        candidates[prn].delete();
         if (!cfg.prn_mask[prn]) continue;
         make_code_spectrum(prn);
-        best = null;
-        best_cell = 0;
         for (int c = 0; c < (2 * half_count + 1) * subbins; c++) begin
           acq_cell candidate;
           candidate = run_cell(cell_frequency(c), blocks, -1);
+          candidate.frequency = cell_frequency(c);
+          candidate.bin = c / subbins;
           if (prn == dump_prn) dump_cell(c, candidate);
-          if (best == null || candidate.stronger_than(best)) begin
-            best = candidate;
-            best_cell = c;
-          end
+          keep_candidate(candidates[prn], candidate);
         end
-        fill_entry(prn, best, cell_frequency(best_cell), best_cell / subbins);
-        if (best.peak > 0 && 32 * best.peak >= longint'(cfg.detect_ratio) * best.second) begin
+        best = candidates[prn][0];
+        fill_entry(prn, best, best.frequency, best.bin);
+        if (passes_ratio(best)) begin
           results[prn].detected = 1'b1;
           detected_count++;
         end
@@ -568,8 +580,43 @@ package acq_model_pkg;
 
       if (cfg.xcorr_enable) begin
         check_cross_correlation();
-        foreach (refined_done[prn]) if (refined_done[prn]) results[prn].refined = 1'b1;
+        foreach (refined_done[prn]) if (refined_done[prn] && !moved[prn]) results[prn].refined = 1'b1;
       end
+    endfunction
+
+    // Keep the strongest cells at distinct code phases, strongest first
+    static function void keep_candidate(ref acq_cell list[$], input acq_cell found);
+      bit near_any;
+      bit beats_near;
+      int position;
+      near_any = 0;
+      beats_near = 1;
+      foreach (list[k]) begin
+        if (phase_near(list[k].peak_index, found.peak_index)) begin
+          near_any = 1;
+          if (!found.stronger_than(list[k])) beats_near = 0;
+        end
+      end
+      if (near_any && !beats_near) return;
+      for (int k = list.size() - 1; k >= 0; k--)
+        if (phase_near(list[k].peak_index, found.peak_index)) list.delete(k);
+      if (list.size() == CANDIDATES) begin
+        if (!found.stronger_than(list[CANDIDATES-1])) return;
+        list.delete(CANDIDATES - 1);
+      end
+      position = 0;
+      while (position < list.size() && !found.stronger_than(list[position])) position++;
+      list.insert(position, found);
+    endfunction
+
+    static function bit phase_near(int a, int b);
+      int distance;
+      distance = (a - b) & (POINTS - 1);
+      return distance <= 2 || distance >= POINTS - 2;
+    endfunction
+
+    function bit passes_ratio(acq_cell found);
+      return found.peak > 0 && 32 * found.peak >= longint'(cfg.detect_ratio) * found.second;
     endfunction
 
     // Significant bits above bit 15
@@ -605,6 +652,10 @@ package acq_model_pkg;
       int leader[2];
       int strong_count;
       acq_cell scale[2];
+      acq_cell examined[PRN_COUNT][$];
+      bit passing[PRN_COUNT][$];
+      int last[PRN_COUNT];
+      bit any;
       strong_count = 0;
 
       // Pick the two strongest detected PRNs
@@ -625,70 +676,141 @@ package acq_model_pkg;
       end
       if (strong_count == 0) return;
 
-      // Leave the scale cells out when no PRN is checked
-      if (!any_checked(leader, strong_count)) return;
+      // Examine candidates up to the last one that passes the ratio test
+      any = 0;
+      for (int prn = 0; prn < PRN_COUNT; prn++) begin
+        last[prn] = -1;
+        if (!results[prn].valid) continue;
+        examined[prn].push_back(entry_cell(prn));
+        passing[prn].push_back(results[prn].detected);
+        for (int k = 1; k < candidates[prn].size(); k++) begin
+          examined[prn].push_back(candidates[prn][k]);
+          passing[prn].push_back(passes_ratio(candidates[prn][k]));
+        end
+        foreach (passing[prn][k]) if (passing[prn][k]) last[prn] = k;
+        for (int k = 0; k <= last[prn]; k++)
+          for (int i = 0; i < strong_count; i++) if (is_checked(prn, examined[prn][k], leader[i])) any = 1;
+      end
+      if (!any) return;
+
       for (int i = 0; i < strong_count; i++) begin
         make_code_spectrum(leader[i]);
         scale[i] = run_cell(32'd0, 1, leader[i]);
       end
 
-      // Judge each checked PRN against each leader one
+      // Judge the examined candidates of each PRN against each strong PRN
       for (int prn = 0; prn < PRN_COUNT; prn++) begin
-        acq_result_t entry;
-        bit demote;
         bit spectrum_made;
-        entry = results[prn];
-        if (!entry.detected) continue;
-        demote = 0;
+        bit leak[$];
+        int chosen;
         spectrum_made = 0;
-        for (int i = 0; i < strong_count; i++) begin
-          acq_result_t strong_entry;
-          acq_cell leak;
-          int distance;
-          strong_entry = results[leader[i]];
-          if (!is_checked(prn, leader[i])) continue;
-          if (!spectrum_made) begin
-            make_code_spectrum(prn);
-            spectrum_made = 1;
+        for (int k = 0; k <= last[prn]; k++) begin
+          leak.push_back(0);
+          for (int i = 0; i < strong_count; i++) begin
+            if (!is_checked(prn, examined[prn][k], leader[i])) continue;
+            if (!spectrum_made) begin
+              make_code_spectrum(prn);
+              spectrum_made = 1;
+            end
+            if (is_leak(prn, k, examined[prn][k], leader[i], scale[i])) leak[k] = 1;
           end
-          leak = run_cell(entry.frequency - strong_entry.frequency, 1, leader[i]);
-          distance = (int'(entry.code_phase) - leak.peak_index - int'(strong_entry.code_phase)) & (POINTS - 1);
-          if (trace)
-            $display("acq: model: check PRN %0d against PRN %0d: leak at %0d, distance %0d, observed %0d/%0d, leak %0d/%0d",
-                     prn + 1, leader[i] + 1, leak.peak_index, distance, entry.peak, strong_entry.peak, leak.peak,
-                     scale[i].peak);
-          if ((distance <= 2 || distance >= POINTS - 2) &&
-              scaled_at_most(16 * mantissa(entry.peak) * mantissa(scale[i].peak),
-                             int'(entry.exponent) + scale[i].exponent + excess_bits(entry.peak) +
-                             excess_bits(scale[i].peak),
-                             longint'(cfg.xcorr_margin) * mantissa(strong_entry.peak) * mantissa(leak.peak),
-                             int'(strong_entry.exponent) + leak.exponent +
-                             excess_bits(strong_entry.peak) + excess_bits(leak.peak)))
-            demote = 1;
         end
-        if (demote) begin
+
+        // Report the first candidate that is not a leak
+        chosen = -1;
+        foreach (leak[k]) if (chosen < 0 && !leak[k]) chosen = k;
+        if (chosen == 0 || last[prn] < 0) continue;
+        if (chosen > 0 && passing[prn][chosen]) begin
+          acq_result_t entry;
+          entry = results[prn];
+          fill_entry(prn, examined[prn][chosen], examined[prn][chosen].frequency, examined[prn][chosen].bin);
+          results[prn].detected = 1'b1;
+          results[prn].xcorr = 1'b1;
+          results[prn].snap_start_index = entry.snap_start_index;
+          moved[prn] = 1;
+        end else begin
           results[prn].detected = 1'b0;
           results[prn].xcorr = 1'b1;
         end
       end
     endfunction
 
-    static function longint mantissa(longint v);
-      return v >> excess_bits(v);
+    // Kept result of a PRN as a candidate
+    function acq_cell entry_cell(int prn);
+      acq_cell found;
+      found = new();
+      found.peak_index = int'(results[prn].code_phase);
+      found.peak = longint'(results[prn].peak);
+      found.exponent = int'(results[prn].exponent);
+      found.frequency = results[prn].frequency;
+      found.floor_level = kept[prn].floor_level;
+      return found;
     endfunction
 
-    function bit is_checked(int prn, int strong_prn);
+    function bit is_checked(int prn, acq_cell found, int strong_prn);
       if (strong_prn == prn) return 0;
       return scaled_greater(results[strong_prn].peak, results[strong_prn].exponent,
-                            results[prn].peak, int'(results[prn].exponent) + int'(cfg.guard_steps));
+                            found.peak, found.exponent + int'(cfg.guard_steps));
     endfunction
 
-    function bit any_checked(int leader[2], int strong_count);
-      for (int prn = 0; prn < PRN_COUNT; prn++) begin
-        if (!results[prn].detected) continue;
-        for (int i = 0; i < strong_count; i++) if (is_checked(prn, leader[i])) return 1;
+    // Replica frequency moved toward the nearest 1 kHz line by at most the strong PRN's uncertainty
+    function bit [31:0] replica_frequency(bit [31:0] difference);
+      longint line, error, uncertainty;
+      line = (longint'($signed(difference)) * 16368 + (longint'(1) << 31)) >>> 32;
+      error = longint'($signed(difference)) - line * LINE_STEP;
+      uncertainty = cfg.refine_enable ? refine / 2 : spacing / 2;
+      if (error > uncertainty) return difference - 32'(uncertainty);
+      if (error < -uncertainty) return difference + 32'(uncertainty);
+      return 32'(line * LINE_STEP);
+    endfunction
+
+    // Leak when the candidate is at most M/16 times the predicted leak plus its own floor
+    function bit is_leak(int prn, int k, acq_cell found, int strong_prn, acq_cell scale);
+      acq_result_t strong_entry;
+      acq_cell predicted;
+      bit [31:0] frequency;
+      int lag, best_lag;
+      longint level;
+      bit [191:0] left, right;
+      bit leak;
+      strong_entry = results[strong_prn];
+      frequency = replica_frequency(found.frequency - strong_entry.frequency);
+      predicted = run_cell(frequency, 1, strong_prn, int'(strong_entry.code_phase));
+      lag = found.peak_index;
+      level = predicted.sum[lag];
+      if (predicted.sum[(lag+POINTS-1)%POINTS] > level) level = predicted.sum[(lag+POINTS-1)%POINTS];
+      if (predicted.sum[(lag+1)%POINTS] > level) level = predicted.sum[(lag+1)%POINTS];
+      left = wide(16 * mantissa(found.peak) * mantissa(scale.peak),
+                  found.exponent + scale.exponent + excess_bits(found.peak) + excess_bits(scale.peak));
+      right = wide(mantissa(longint'(strong_entry.peak)) * mantissa(level),
+                   int'(strong_entry.exponent) + predicted.exponent + excess_bits(longint'(strong_entry.peak)) +
+                   excess_bits(level))
+          + wide(mantissa(scale.peak) * mantissa(found.floor_level),
+                 scale.exponent + found.exponent + excess_bits(scale.peak) + excess_bits(found.floor_level));
+      right = right * cfg.xcorr_margin;
+      leak = left <= right;
+      if (trace) begin
+        real observed, expected;
+        best_lag = 0;
+        for (int n = 1; n < POINTS; n++) if (predicted.sum[n] > predicted.sum[best_lag]) best_lag = n;
+        observed = real'(found.peak) * (2.0 ** found.exponent) * real'(scale.peak) * (2.0 ** scale.exponent);
+        expected = real'(strong_entry.peak) * (2.0 ** strong_entry.exponent) * real'(level) * (2.0 ** predicted.exponent)
+            + real'(scale.peak) * (2.0 ** scale.exponent) * real'(found.floor_level) * (2.0 ** found.exponent);
+        $display("acq: model: PRN %0d candidate %0d at n=%0d %0d against PRN %0d: predicted maximum at n=%0d, level at n %.2f of it, observed %.2f of the prediction%s",
+                 prn + 1, k, found.peak_index, $signed(found.frequency), strong_prn + 1,
+                 best_lag,
+                 real'(level) / real'(predicted.sum[best_lag] > 0 ? predicted.sum[best_lag] : 1),
+                 observed / (expected > 0.0 ? expected : 1.0), leak ? ", leak" : "");
       end
-      return 0;
+      return leak;
+    endfunction
+
+    static function bit [191:0] wide(longint value, int shift);
+      return 192'(value) << shift;
+    endfunction
+
+    static function longint mantissa(longint v);
+      return v >> excess_bits(v);
     endfunction
 
     // Map of one PRN for the NumPy check

@@ -282,34 +282,47 @@
   endtask
 
   // Strong satellite against PRNs of noise, with and without a real weak one
-  task automatic test_strong_xcorr(int seed, bit with_weak);
+  task automatic test_strong_xcorr(int seed, bit with_weak, bit short_coherent);
     acq_cfg_t c;
     acq_model model;
     acq_result_t seen[PRN_COUNT];
     longint cycles;
     int reported;
-    begin_test(with_weak ? "strong_with_weak" : "strong_xcorr");
-    scene = new(64'(seed) * 64'd1000 + (with_weak ? 64'd11 : 64'd10));
-    void'(scene.add(2, 60.0, 120.0, 600.25));
-    if (with_weak) void'(scene.add(13, 40.0, -310.0, 95.6));
+    real strong_cn0;
+    begin_test({with_weak ? "strong_with_weak" : "strong_xcorr", short_coherent ? "_1ms" : ""});
+    scene = new(64'(seed) * 64'd1000 + (with_weak ? 64'd11 : 64'd10) + (short_coherent ? 64'd20 : 64'd0));
+
+    // Put the weak one at the detection level of the 1 ms x 10 search
+    strong_cn0 = short_coherent ? USE_CASE_CN0 + 20.0 : 60.0;
+    void'(scene.add(2, strong_cn0, 120.0, 600.25));
+    if (with_weak) void'(scene.add(13, strong_cn0 - 20.0, -310.0, 95.6));
 
     // Reach 1 kHz from the strong satellite, where its leaks are strongest
     c = base_cfg();
-    c.coherent = COHERENT_10MS;
-    c.doppler_step = DOPPLER_STEP_250;
-    c.bin_half_count = 6'd4;
-    c.detect_ratio = 8'd48;
+    if (short_coherent) begin
+      c.noncoherent_minus_one = 6'd9;
+      c.bin_half_count = 6'd4;
+      c.detect_ratio = 8'(USE_CASE_RATIO);
+    end else begin
+      c.coherent = COHERENT_10MS;
+      c.doppler_step = DOPPLER_STEP_250;
+      c.bin_half_count = 6'd4;
+      c.detect_ratio = 8'd48;
+    end
     c.refine_enable = 1'b1;
     c.xcorr_enable = 1'b1;
     c.guard_steps = 4'd4;
-    c.xcorr_margin = 8'd64;
+    c.xcorr_margin = 8'd128;
     c.prn_mask = '1;
+    acq_model::trace_checks = 1'b1;
     exact_search(c, model, seen, cycles);
+    acq_model::trace_checks = 1'b0;
     report_sats(seen);
     reported = 0;
     for (int prn = 0; prn < PRN_COUNT; prn++) begin
       if (!c.prn_mask[prn]) continue;
-      if (seen[prn].xcorr) $display("acq: %s: PRN %0d demoted as a cross-correlation", test_name, prn + 1);
+      if (seen[prn].xcorr) $display("acq: %s: PRN %0d holds a cross-correlation, detected %0b", test_name, prn + 1,
+                                    seen[prn].detected);
       if (prn != 1 && prn != 12 && seen[prn].detected) begin
         reported++;
         $display("acq: %s: PRN %0d without signal reported at n=%0d, peak %0d", test_name, prn + 1,
@@ -637,8 +650,10 @@
       "bit_edge_1ms": test_bit_edge(seed, 1'b0);
       "bit_edge_10ms": test_bit_edge(seed, 1'b1);
       "between_bins": test_between_bins(seed);
-      "strong_xcorr": test_strong_xcorr(seed, 1'b0);
-      "strong_with_weak": test_strong_xcorr(seed, 1'b1);
+      "strong_xcorr": test_strong_xcorr(seed, 1'b0, 1'b0);
+      "strong_with_weak": test_strong_xcorr(seed, 1'b1, 1'b0);
+      "strong_xcorr_1ms": test_strong_xcorr(seed, 1'b0, 1'b1);
+      "strong_with_weak_1ms": test_strong_xcorr(seed, 1'b1, 1'b1);
       "blind_zone": test_blind_zone(seed);
       "abort": test_abort(seed);
       "start_busy": test_start_busy(seed);
