@@ -203,9 +203,10 @@ fixed at its cause unless the last column says it is open.
    * - At T = 10 ms the check put the leak of PRN 2 into PRN 14 at code phase 900 and the observed
        leak lay at 1,307. The leak of two 1 ms codes lies on lines 1 kHz apart, and the code-phase
        profile of one line has several maxima of nearly equal level. The observed code phase holds
-       0.82 of the predicted maximum (model trace of ``acq.strong_xcorr`` in ``make test-acq``), and
-       the fractional code phase of PRN 2 (846.33 samples) decides which maximum wins, so comparing
-       the positions of the two maxima fails. A frequency error of a few hertz is not the cause,
+       0.82 of the predicted maximum (model trace of ``acq.strong_xcorr`` in ``make test-acq``), so
+       a small difference decides which maximum wins, and comparing the positions of the two maxima
+       fails. In a floating-point correlation run outside the bench, moving PRN 2 from 846.33 to a
+       whole-sample code phase put the two maxima together. A frequency error of a few hertz is not the cause,
        since one line's profile does not move with it. The replica was also built at code phase 0
        and shifted after the correlation, which is wrong off a line because the wipe is not
        periodic within the block. At T = 1 ms the RTL keeps the leaks on PRNs 7 and 23 (2.6 and

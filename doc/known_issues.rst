@@ -43,6 +43,11 @@ Failing tests
        cell (370 Hz away) and raises that cell's second peak, so no candidate of PRN 13 passes the
        ratio test and the check never examines it. The RTL also reports the leaks on PRNs 23 and 31,
        which the model demotes (2 entries differ).
+   * - ``acq.cold_timing_check``
+     - The RTL still runs the earlier check (see ``acq.strong_xcorr``) and reports the leaks of the
+       60 dB-Hz satellite on PRNs 8 and 17, which the model demotes. The model also flags the best
+       cells of PRNs 15 and 26 as leaks, so 4 entries differ. The time limits hold (see the cold
+       search under the targets below).
 
 Mutants
 -------
@@ -94,10 +99,11 @@ Missed or unmeasured targets
        handovers at 47 to 50 dB-Hz within 17 Hz.
    * - Cold search within 40 ms after the snapshot
      - Met at 35.59 ms with 8 detected PRNs and the cross-correlation check off (``acq.cold_timing``).
-       Sub-bins double the cells at 1 ms and 1 kHz steps, so with all 32 PRNs detected and the check
-       on, the search may pass 40 ms. That case is not measured, because the RTL does not yet run
-       the check that the specification now gives. That check costs 2 transforms per strong PRN and,
-       per PRN with a checked candidate, 1 plus one per checked candidate and strong PRN (at most 8).
+       With twelve satellites, one of them at 60 dB-Hz, 11 PRNs detected and the check on
+       (``acq.cold_timing_check``), the RTL takes 36.29 ms with its earlier check. The check of the
+       specification is not in the RTL, so its time is not measured. In the model that search needs
+       1,453 forward transforms, 36.36 ms at 2,048 cycles each before fill and drain (about 0.15 ms
+       in ``acq.cold_timing``). A search with all 32 PRNs detected is not measured.
    * - Timing at 81.84 MHz, slow corner
      - Not met. After pre-placement buffering, 18 endpoints in the acquisition drift multiplier fail
        by up to 0.762 ns, and the APB read path from ``i_paddr`` to ``o_prdata`` has 0.885 ns of slack,

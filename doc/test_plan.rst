@@ -688,6 +688,9 @@ exact_random         Six random settings (T, step, N including N above 10/T, spa
                      exact
 cold_timing          32 PRNs x 21 bins, T = 1 ms, N = 1, three satellites: exact entries,     UC2
                      cycles from ``i_snap_done`` to ``o_done`` at most 3,273,600 (40 ms)
+cold_timing_check    As cold_timing with twelve satellites (one at 60 dB-Hz, the others at    UC2
+                     44 to 49 dB-Hz) and the check on: exact entries, the RTL's cycles and
+                     the model's forward transforms (2,048 cycles each) at most 40 ms
 detect               6 trials at 42 dB-Hz, 1 ms x 10: at least 90% found, every entry exact   UC2
 false_alarm          4 PRN searches on a noise-only snapshot, 1 ms x 10: at most 1% reported  UC2
 bit_edge_1ms         Data sign change 4.5 ms into a 1 ms x 10 snapshot at 44 dB-Hz: found     corner
@@ -739,6 +742,10 @@ Figure                                       Measured                Target
 ============================================ ======================= =========================
 Cold search time after the snapshot          2,912,513 cycles        3,273,600 cycles (40 ms)
 (32 PRNs x 21 bins, T = 1 ms, N = 1)         (35.59 ms)
+Cold search time, twelve satellites, check   2,970,085 cycles        3,273,600 cycles (40 ms)
+on (RTL with the earlier check)              (36.29 ms)
+Forward transforms of that search in the     1,453 (36.36 ms)        3,273,600 cycles (40 ms)
+model (check of the specification)
 Search time after the snapshot at 1 ms x 10  27,687,169 cycles       reported only
 (32 PRNs x 21 bins)                          (338.3 ms)
 Detection at 42 dB-Hz, 1 ms x 10 (CI)        6 of 6                  at least 90%

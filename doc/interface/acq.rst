@@ -296,8 +296,7 @@ M must be at least 128 when N = 1. The largest of 2,048 noise sums of one block 
 ln 2048 ≈ 7.6 times their mean, so with a smaller margin a noise peak in a cell next to a leak is
 not explained and, once the leaks ahead of it are skipped, can pass a low ``detect_ratio``. With
 M = 128 a real satellite is kept when its peak exceeds 8 times the predicted leak at its own code
-phase plus its floor, which a satellite 20 dB below a 60 dB-Hz one meets at T = 10 ms and N = 1 and
-at T = 1 ms and N = 10 from 42 dB-Hz.
+phase plus its floor, which a satellite 20 dB below a 60 dB-Hz one meets at T = 10 ms and N = 1.
 
 Limits
 ~~~~~~
@@ -309,6 +308,9 @@ Limits
   recognized.
 * A weak candidate that is reached after leaks has its own ratio test at ``detect_ratio``, so each
   leak that is skipped gives noise one more chance to pass.
+* At short coherent times a leak reaches cells up to about 1/T from its line. There it raises the
+  second peak of a weak satellite's cell, which can then fail the ratio test and is never examined.
+  At T = 1 ms this hides a satellite at 42 dB-Hz 20 dB below a strong one.
 * In a long search every cell of phase 1 has its own captures, and the strong PRN's code phase is
   taken from its new measurement, so the lag between the two is not exact (up to about 1.6 samples
   of code drift over 0.3 s at the largest code Doppler).

@@ -257,6 +257,7 @@ package acq_model_pkg;
     bit saturated;
     int detected_count;
     int transforms;
+    int forward_slots;
     int blocks;
     int coherent;
     int half_count;
@@ -291,6 +292,7 @@ package acq_model_pkg;
       end
       acq_fft::transform(x, 1'b0, 0, code_spectrum);
       transforms++;
+      forward_slots++;
     endfunction
 
     // Wipe, fold and correlate one block, return its power and exponent
@@ -347,6 +349,7 @@ package acq_model_pkg;
       shift = (largest < (1 << 14)) ? 0 : 1;
       acq_fft::transform(product, 1'b1, shift, z);
       transforms += 2;
+      forward_slots++;
       for (int n = 0; n < POINTS; n++)
         power[n] = (longint'(z.re[n]) * z.re[n] + longint'(z.im[n]) * z.im[n]) >>> 4;
       return 2 * shift;
@@ -498,6 +501,7 @@ package acq_model_pkg;
       saturated = 0;
       detected_count = 0;
       transforms = 0;
+      forward_slots = 0;
       coherent = int'(coherent_ms(coherent_e'(cfg.coherent)));
       blocks = int'(cfg.noncoherent_minus_one) + 1;
       long_search = blocks * coherent > 10;

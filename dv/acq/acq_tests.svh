@@ -118,6 +118,42 @@
     end_test();
   endtask
 
+  // Cold search with twelve satellites detected and the check on
+  task automatic test_cold_timing_check(int seed);
+    acq_cfg_t c;
+    acq_model model;
+    acq_result_t seen[PRN_COUNT];
+    longint cycles;
+    longint model_cycles;
+    int found;
+    int doppler[12] = '{3100, -1750, 250, -4300, 6200, -7800, 1400, 8900, -2600, 5100, -9400, -300};
+    int prns[12] = '{5, 12, 24, 2, 7, 9, 15, 18, 21, 27, 30, 31};
+    begin_test("cold_timing_check");
+    scene = new(64'(seed) * 64'd1000 + 64'd5);
+    void'(scene.add(prns[0], 60.0, real'(doppler[0]), 120.2));
+    for (int k = 1; k < 12; k++) void'(scene.add(prns[k], 44.0 + real'(k % 6), real'(doppler[k]), 85.3 * real'(k) + 7.7));
+    c = base_cfg();
+    c.prn_mask = '1;
+    c.detect_ratio = 8'(USE_CASE_RATIO);
+    c.refine_enable = 1'b1;
+    c.xcorr_enable = 1'b1;
+    c.guard_steps = 4'd4;
+    c.xcorr_margin = 8'd128;
+    exact_search(c, model, seen, cycles);
+    report_sats(seen);
+    found = 0;
+    foreach (scene.sats[k]) if (log.hit(scene, seen[scene.sats[k].prn-1], k, 500.0)) found++;
+
+    // Count 2,048 cycles per forward transform, a lower bound on the time of the model's search
+    model_cycles = longint'(model.forward_slots) * 64'd2048;
+    $display("acq: cold_timing_check: %0d of 12 satellites found, %0d PRNs detected in the model, %0d cycles (%.2f ms) after the snapshot, the model's %0d forward transforms take %.2f ms, target %0d cycles",
+             found, model.detected_count, cycles, real'(cycles) / 81840.0, model.forward_slots,
+             real'(model_cycles) / 81840.0, COLD_TARGET_CYCLES);
+    if (cycles > COLD_TARGET_CYCLES) log.error("cold search with the check slower than 40 ms after the snapshot");
+    if (model_cycles > COLD_TARGET_CYCLES) log.error("transforms of the model's search exceed 40 ms");
+    end_test();
+  endtask
+
   // Search time of 1 ms x 10 over 32 PRNs
   task automatic test_search_time_10(int seed);
     acq_cfg_t c;
@@ -642,6 +678,7 @@
       "exact_basic": test_exact_basic(seed);
       "exact_random": test_exact_random(seed, 6);
       "cold_timing": test_cold_timing(seed);
+      "cold_timing_check": test_cold_timing_check(seed);
       "search_time_10": test_search_time_10(seed);
       "detect": test_detect(name, seed, 6);
       "detect_stats": test_detect(name, seed + 100, 40);

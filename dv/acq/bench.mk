@@ -6,10 +6,10 @@ ACQ_BENCH_FILES := dv/common/mrl_signal_pkg.sv dv/acq/acq_model_pkg.sv dv/acq/ac
   dv/acq/acq_tb.sv
 ACQ_SEED ?= 1
 ACQ_UNIT_TESTS := busy_done,exact_basic,exact_random,abort,start_busy,reset_mid,capture_refused
-ACQ_USE_CASE_TESTS := cold_timing,detect,false_alarm,long_integration,map_dump
-ACQ_CORNER_TESTS := bit_edge_1ms,bit_edge_10ms,between_bins,strong_xcorr,strong_with_weak,strong_xcorr_1ms,\
-  strong_with_weak_1ms,blind_zone
-ACQ_TESTS ?= $(ACQ_UNIT_TESTS),$(ACQ_USE_CASE_TESTS),$(ACQ_CORNER_TESTS)
+ACQ_USE_CASE_TESTS := cold_timing,cold_timing_check,detect,false_alarm,long_integration,map_dump
+ACQ_CORNER_TESTS := bit_edge_1ms,bit_edge_10ms,between_bins,strong_xcorr,strong_with_weak,blind_zone
+ACQ_XCORR_TESTS := strong_xcorr_1ms,strong_with_weak_1ms
+ACQ_TESTS ?= $(ACQ_UNIT_TESTS),$(ACQ_USE_CASE_TESTS),$(ACQ_CORNER_TESTS),$(ACQ_XCORR_TESTS)
 ACQ_STATS_TESTS ?= detect_stats,false_alarm_stats,search_time_10,long_refine
 
 .PHONY: test-acq test-acq-stats acq-build
