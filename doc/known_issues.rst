@@ -24,7 +24,9 @@ Failing tests
      - The RTL still runs the earlier check, which takes each PRN's best cell only, compares the
        position of the largest predicted leak with the observed peak and builds the replica at code
        phase 0. The leaks on PRNs 14 and 15 are reported. The model follows the specification, and
-       its entries meet the test, so 5 entries differ from the RTL.
+       its entries meet the test, so 5 entries differ from the RTL. The test sets the margin to 128
+       (64 before), which the specification requires at N = 1. With 64 the model reports noise peaks
+       on PRNs 9 and 12 that lie behind three leaks each.
    * - ``coverage.cover_points``
      - 16 of the test plan's 22 cover points are not measured, because they need cover properties or
        covergroups in the top-level bench. The other 6 map to RTL branch arms and are hit.
@@ -193,6 +195,10 @@ Weaknesses and untested paths
        its own captures, so the strong PRN's code phase and a weak candidate's code phase refer to
        different captures (up to about 1.6 samples of code drift over 0.3 s at the largest code
        Doppler, beyond the one sample that the check covers).
+   * - Cross-correlation check in the RTL
+     - Not built. ``mrl_acq_xcorr`` still runs the earlier rule, so the RTL differs from the model
+       wherever the check demotes a PRN or moves it to another candidate. The parts it lacks are
+       listed in the acquisition unit description.
    * - Cross-correlation candidates
      - A PRN keeps four candidate cells. A strong satellite leaks on every 1 kHz line of the grid, so
        a weak satellite behind four or more stronger leaks of its own PRN is lost. In
