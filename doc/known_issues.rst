@@ -23,8 +23,8 @@ Failing tests
    * - ``acq.strong_xcorr``
      - The RTL still runs the earlier check, which takes each PRN's best cell only, compares the
        position of the largest predicted leak with the observed peak and builds the replica at code
-       phase 0. The leaks on PRNs 14 and 15 are reported. The model follows the specification, and
-       its entries meet the test, so 5 entries differ from the RTL. The test sets the margin to 128
+       phase 0. The leak on PRN 14 is reported. The model follows the specification, and its
+       entries meet the test, so 4 entries differ from the RTL. The test sets the margin to 128
        (64 before), which the specification requires at N = 1. With 64 the model reports noise peaks
        on PRNs 9 and 12 that lie behind three leaks each.
    * - ``coverage.cover_points``
@@ -47,8 +47,8 @@ Failing tests
        which the model demotes (2 entries differ).
    * - ``acq.cold_timing_check``
      - The RTL still runs the earlier check (see ``acq.strong_xcorr``) and reports the leaks of the
-       60 dB-Hz satellite on PRNs 8 and 17, which the model demotes. The model also flags the best
-       cells of PRNs 15 and 26 as leaks, so 4 entries differ. The time limits hold (see the cold
+       60 dB-Hz satellite on PRN 8, which the model demotes. The model also flags the best cells of
+       PRNs 15, 17 and 26 as leaks, so 4 entries differ. The time limits hold (see the cold
        search under the targets below).
 
 Mutants
@@ -102,10 +102,12 @@ Missed or unmeasured targets
    * - Cold search within 40 ms after the snapshot
      - Met at 35.59 ms with 8 detected PRNs and the cross-correlation check off (``acq.cold_timing``).
        With twelve satellites, one of them at 60 dB-Hz, 11 PRNs detected and the check on
-       (``acq.cold_timing_check``), the RTL takes 36.29 ms with its earlier check. The check of the
+       (``acq.cold_timing_check``), the RTL takes 36.12 ms with its earlier check. The check of the
        specification is not in the RTL, so its time is not measured. In the model that search needs
-       1,453 forward transforms, 36.36 ms at 2,048 cycles each before fill and drain (about 0.15 ms
-       in ``acq.cold_timing``). A search with all 32 PRNs detected is not measured.
+       1,448 forward transforms, 36.24 ms at 2,048 cycles each before fill and drain (about 0.15 ms
+       in ``acq.cold_timing``). A search with all 32 PRNs detected is not measured. The figures are
+       from ``make test-acq`` at seed 1. A run of this test alone gives slightly different ones,
+       because the capture start index depends on the tests before it.
    * - Timing at 81.84 MHz, slow corner
      - Not met. After pre-placement buffering, 18 endpoints in the acquisition drift multiplier fail
        by up to 0.762 ns, and the APB read path from ``i_paddr`` to ``o_prdata`` has 0.885 ns of slack,

@@ -742,9 +742,9 @@ Figure                                       Measured                Target
 ============================================ ======================= =========================
 Cold search time after the snapshot          2,912,513 cycles        3,273,600 cycles (40 ms)
 (32 PRNs x 21 bins, T = 1 ms, N = 1)         (35.59 ms)
-Cold search time, twelve satellites, check   2,970,085 cycles        3,273,600 cycles (40 ms)
-on (RTL with the earlier check)              (36.29 ms)
-Forward transforms of that search in the     1,453 (36.36 ms)        3,273,600 cycles (40 ms)
+Cold search time, twelve satellites, check   2,955,749 cycles        3,273,600 cycles (40 ms)
+on (RTL with the earlier check)              (36.12 ms)
+Forward transforms of that search in the     1,448 (36.24 ms)        3,273,600 cycles (40 ms)
 model (check of the specification)
 Search time after the snapshot at 1 ms x 10  27,687,169 cycles       reported only
 (32 PRNs x 21 bins)                          (338.3 ms)
