@@ -163,6 +163,13 @@ Weaknesses and untested paths
    * - Dual-port SRAM read of the word being written
      - The IHP dual-port macros leave it undefined, while the wrapper's model returns the old word. No
        design reads the word it writes in the same cycle (FFT delay lines, power RAM and FIFOs).
+   * - Abort during a running capture
+     - The snapshot cancel releases only a capture that is still armed. A capture that has started
+       runs to its end, so a search started after such an abort can wait up to 10 ms for the snapshot.
+   * - Snapshot cancel in the real writer
+     - The cancel of ``mrl_fe_snap_ctrl`` is covered by its proofs and by a simulation assertion, but
+       no simulation test drives it. ``acq.snap_cancel`` runs against the bench's capture model,
+       and no top-level test aborts a search while a capture is armed.
    * - Resampler
      - One output in 128 sums 7 inputs instead of 8, so its amplitude is about 1/8 lower. The
        divide-by-4 scaling assumes noise-dominated input.
