@@ -95,6 +95,8 @@ module mrl_acq
   logic        [    POWER_W-1:0] peak_before;
   logic        [    POWER_W-1:0] peak_after;
   logic        [ EXPONENT_W-1:0] exponent;
+  logic        [    POWER_W-1:0] floor_level;
+  logic        [    POWER_W-1:0] probe_level;
   logic                          table_clear;
   logic                          table_write;
   logic        [      PRN_W-1:0] table_write_prn;
@@ -140,6 +142,8 @@ module mrl_acq
       .i_before           (peak_before),
       .i_after            (peak_after),
       .i_exponent         (exponent),
+      .i_floor            (floor_level),
+      .i_probe            (probe_level),
       .i_saturated        (saturated),
       .o_clear            (table_clear),
       .o_write            (table_write),
@@ -308,7 +312,9 @@ module mrl_acq
       .o_second    (second),
       .o_before    (peak_before),
       .o_after     (peak_after),
-      .o_exponent  (exponent)
+      .o_exponent  (exponent),
+      .o_floor     (floor_level),
+      .o_probe     (probe_level)
   );
 
   assign pipeline_idle = feed_idle && forward_points_r == '0 && !product_valid && reorder_empty

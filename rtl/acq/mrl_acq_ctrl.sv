@@ -39,6 +39,8 @@ module mrl_acq_ctrl
     input  logic          [    POWER_W-1:0] i_before,
     input  logic          [    POWER_W-1:0] i_after,
     input  logic          [ EXPONENT_W-1:0] i_exponent,
+    input  logic          [    POWER_W-1:0] i_floor,
+    input  logic          [    POWER_W-1:0] i_probe,
     input  logic                            i_saturated,
     // result table
     output logic                            o_clear,
@@ -49,7 +51,10 @@ module mrl_acq_ctrl
     input  logic signed   [     FREQ_W-1:0] i_issue_frequency,
     input  logic                            i_issue_ready,
     output logic          [      PRN_W-1:0] o_decide_peek_prn,
+    // The check waits for a fresh entry instead
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                            i_peek_ready,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            i_peek_fresh,
     // Only the fields of the kept result are read from the entry
     /* verilator lint_off UNUSEDSIGNAL */
@@ -103,7 +108,6 @@ module mrl_acq_ctrl
   logic                            xcorr_job_valid;
   acq_tag_t                        xcorr_job;
   logic                            xcorr_job_ready;
-  logic          [      PRN_W-1:0] xcorr_issue_prn;
   logic          [      PRN_W-1:0] xcorr_peek_prn;
   logic                            xcorr_write;
   logic          [      PRN_W-1:0] xcorr_write_prn;
@@ -204,7 +208,7 @@ module mrl_acq_ctrl
   assign job_fire = o_job_valid && i_job_ready;
   assign ctrl_job_fire = ctrl_job_valid && i_job_ready;
 
-  assign o_issue_peek_prn = state_r == S_XCORR ? xcorr_issue_prn : prn_r;
+  assign o_issue_peek_prn = prn_r;
 
   always_comb begin
     case (bin_r[1:0])
@@ -237,10 +241,8 @@ module mrl_acq_ctrl
     ctrl_job.last_cell = last_bin;
   end
 
-  // Hold a replica job until the table has the frequency of its PRN
-  assign xcorr_job_ready = i_job_ready && (i_issue_ready || xcorr_job.code);
-  assign o_job_valid = state_r == S_XCORR ? xcorr_job_valid && (i_issue_ready || xcorr_job.code)
-      : ctrl_job_valid;
+  assign xcorr_job_ready = i_job_ready;
+  assign o_job_valid = state_r == S_XCORR ? xcorr_job_valid : ctrl_job_valid;
   assign o_job = state_r == S_XCORR ? xcorr_job : ctrl_job;
 
   always_ff @(posedge i_clk) begin
@@ -598,6 +600,9 @@ module mrl_acq_ctrl
   );
 
   // Cell decisions
+  logic [  PRN_W-1:0] floor_prn;
+  logic [POWER_W-1:0] entry_floor;
+
   mrl_acq_decide u_decide (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -615,6 +620,9 @@ module mrl_acq_ctrl
       .i_before        (i_before),
       .i_after         (i_after),
       .i_exponent      (i_exponent),
+      .i_floor         (i_floor),
+      .i_floor_prn     (floor_prn),
+      .o_entry_floor   (entry_floor),
       .o_detected      (detected_r),
       .o_detected_count(detected_count_r),
       .o_refined       (refined_r),
@@ -644,33 +652,67 @@ module mrl_acq_ctrl
 
   assign xcorr_start = state_r == S_XCORR && !in_xcorr_r;
 
+  // Phase 1 candidates of every PRN
+  logic                        cand_read;
+  logic [CANDIDATE_ADDR_W-1:0] cand_address;
+  logic [                63:0] cand_data;
+  logic [          FREQ_W-1:0] uncertainty_r;
+
+  mrl_acq_cand u_cand (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ratio(ratio_r),
+      .i_cell_valid  (i_cell_valid && !i_cell_tag.replica && !i_cell_tag.refine
+          && !i_cell_tag.remeasure),
+      .i_cell_tag(i_cell_tag),
+      .i_peak_index(i_peak_index),
+      .i_peak(i_peak),
+      .i_second(i_second),
+      .i_before(i_before),
+      .i_after(i_after),
+      .i_exponent(i_exponent),
+      .i_floor(i_floor),
+      .i_read(cand_read),
+      .i_read_address(cand_address),
+      .o_read_data(cand_data)
+  );
+
+  // Frequency uncertainty of a strong PRN, half the phase 2 offset or half the cell spacing
+  always_ff @(posedge i_clk) begin
+    uncertainty_r <= refine_enable_r ? refine_step_r >> 1 : sub_step_r >> 1;
+  end
+
   mrl_acq_xcorr u_xcorr (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_start          (xcorr_start),
-      .i_abort          (abort_r),
-      .i_guard_steps    (guard_r),
-      .i_margin         (margin_r),
-      .i_refined        (refined_r),
-      .i_pipeline_idle  (i_pipeline_idle),
-      .o_done           (xcorr_done),
-      .o_busy           (xcorr_busy),
-      .o_job_valid      (xcorr_job_valid),
-      .o_job            (xcorr_job),
-      .i_job_ready      (xcorr_job_ready),
-      .i_cell_valid     (i_cell_valid && i_cell_tag.replica),
-      .i_cell_tag       (i_cell_tag),
-      .i_peak_index     (i_peak_index),
-      .i_peak           (i_peak),
-      .i_exponent       (i_exponent),
-      .o_issue_peek_prn (xcorr_issue_prn),
-      .i_issue_frequency(i_issue_frequency),
-      .o_peek_prn       (xcorr_peek_prn),
-      .i_peek_ready     (i_peek_ready),
-      .i_peek           (i_decide_peek),
-      .o_write          (xcorr_write),
-      .o_write_prn      (xcorr_write_prn),
-      .o_write_entry    (xcorr_write_entry)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (xcorr_start),
+      .i_abort        (abort_r),
+      .i_guard_steps  (guard_r),
+      .i_margin       (margin_r),
+      .i_uncertainty  (uncertainty_r),
+      .i_refined      (refined_r),
+      .i_pipeline_idle(i_pipeline_idle),
+      .o_done         (xcorr_done),
+      .o_busy         (xcorr_busy),
+      .o_job_valid    (xcorr_job_valid),
+      .o_job          (xcorr_job),
+      .i_job_ready    (xcorr_job_ready),
+      .i_cell_valid   (i_cell_valid && i_cell_tag.replica),
+      .i_cell_tag     (i_cell_tag),
+      .i_peak         (i_peak),
+      .i_exponent     (i_exponent),
+      .i_probe        (i_probe),
+      .o_cand_read    (cand_read),
+      .o_cand_address (cand_address),
+      .i_cand_data    (cand_data),
+      .o_floor_prn    (floor_prn),
+      .i_entry_floor  (entry_floor),
+      .o_peek_prn     (xcorr_peek_prn),
+      .i_peek_fresh   (i_peek_fresh),
+      .i_peek         (i_decide_peek),
+      .o_write        (xcorr_write),
+      .o_write_prn    (xcorr_write_prn),
+      .o_write_entry  (xcorr_write_entry)
   );
 
   // Status

@@ -21,6 +21,10 @@ module mrl_acq_decide
     input  logic          [    POWER_W-1:0] i_before,
     input  logic          [    POWER_W-1:0] i_after,
     input  logic          [ EXPONENT_W-1:0] i_exponent,
+    input  logic          [    POWER_W-1:0] i_floor,
+    // floor of the kept cell of each PRN
+    input  logic          [      PRN_W-1:0] i_floor_prn,
+    output logic          [    POWER_W-1:0] o_entry_floor,
     // progress
     output logic          [  PRN_COUNT-1:0] o_detected,
     output logic          [        PRN_W:0] o_detected_count,
@@ -59,6 +63,7 @@ module mrl_acq_decide
     logic [POWER_W-1:0]       peak_before;
     logic [POWER_W-1:0]       peak_after;
     logic [EXPONENT_W-1:0]    exponent;
+    logic [POWER_W-1:0]       floor_level;
     sample_index_t            start;
   } candidate_t;
 
@@ -83,6 +88,7 @@ module mrl_acq_decide
   logic                              write_r;
   logic        [          PRN_W-1:0] write_prn_r;
   acq_result_t                       write_entry_r;
+  logic        [        POWER_W-1:0] entry_floor_r    [PRN_COUNT];
 
   // Compare two powers on a common exponent
   function automatic logic stronger(logic [POWER_W-1:0] a, logic [EXPONENT_W-1:0] a_exponent,
@@ -145,6 +151,7 @@ module mrl_acq_decide
       cell_r.peak_before <= i_before;
       cell_r.peak_after <= i_after;
       cell_r.exponent <= i_exponent;
+      cell_r.floor_level <= i_floor;
       cell_r.start <= i_cell_start;
     end
   end
@@ -204,6 +211,7 @@ module mrl_acq_decide
               best_r.peak_before <= i_peek.peak_before;
               best_r.peak_after <= i_peek.peak_after;
               best_r.exponent <= i_peek.exponent;
+              best_r.floor_level <= entry_floor_r[cell_tag_r.prn];
               best_r.start <= i_peek.snap_start_index;
             end
             decide_r <= D_UPDATE;
@@ -266,6 +274,15 @@ module mrl_acq_decide
     end
   end
 
+
+  // Keep the floor of every written entry for the cross-correlation check
+  always_ff @(posedge i_clk) begin
+    if (decide_r == D_WRITE && i_peek_fresh) begin
+      entry_floor_r[cell_tag_r.prn] <= best_r.floor_level;
+    end
+  end
+
+  assign o_entry_floor = entry_floor_r[i_floor_prn];
 
   // PRNs whose phase 2 finished, marked refined after the check
   always_ff @(posedge i_clk) begin

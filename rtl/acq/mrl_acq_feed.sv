@@ -70,6 +70,7 @@ module mrl_acq_feed
   logic        [      DEPTH_W:0]              reserved_r;
   logic                                       code_load_block;
   logic                                       replica_r;
+  logic                                       replica_ready;
   logic        [           63:0]              replica_word;
   logic        [           63:0]              replica_word_r;
   logic                                       code_queued_r;
@@ -153,7 +154,8 @@ module mrl_acq_feed
   assign reserve_ok = reserved_r < (DEPTH_W + 1)'(DEPTH);
   assign code_fire = active_valid_r && active_tag_r.code && reserve_ok && !code_load_block
       && stage_valid_r == '0;
-  assign read_fire = active_valid_r && !active_tag_r.code && (fold_r != 4'd0 || reserve_ok);
+  assign read_fire = active_valid_r && !active_tag_r.code && (fold_r != 4'd0 || reserve_ok)
+      && (!active_tag_r.replica || replica_ready);
   assign last_fold = fold_r == folds - 4'd1;
   assign last_group = group_r == GROUP_W'(GROUPS - 1);
 
@@ -360,7 +362,9 @@ module mrl_acq_feed
       .i_rst_n(i_rst_n),
       .i_load (promote),
       .i_seed (g2_seed(pending_tag_r.partner)),
+      .i_seek (pending_tag_r.seek),
       .i_step (read_fire && last_fold && active_tag_r.replica),
+      .o_ready(replica_ready),
       .o_word (replica_word)
   );
 

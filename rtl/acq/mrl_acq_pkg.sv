@@ -86,11 +86,37 @@ package mrl_acq_pkg;
     logic [NONCOH_W-1:0]      block;
     logic [SHIFT_W-1:0]       shift;
     logic [ACQ_INDEX_W-1:0]   offset;
+    logic [ACQ_INDEX_W-1:0]   seek;
+    logic [ACQ_INDEX_W-1:0]   probe;
     logic                     first_block;
     logic                     last_block;
     logic                     first_cell;
     logic                     last_cell;
   } acq_tag_t;
+
+  // Candidate cells of the cross-correlation check, kept per PRN in phase 1
+  localparam int CANDIDATES = 4;
+  localparam int CANDIDATE_W = $clog2(CANDIDATES);
+  localparam int CANDIDATE_WORDS = 4;
+  localparam int CANDIDATE_ADDR_W = PRN_W + CANDIDATE_W + $clog2(CANDIDATE_WORDS);
+
+  // Peak, exponent and ratio flag sit in word 0, so the guard scan reads one word per candidate
+  typedef struct packed {
+    logic [POWER_W-1:0]       peak_before;
+    logic [POWER_W-1:0]       peak_after;
+    logic [POWER_W-1:0]       second;
+    logic signed [FREQ_W-1:0] frequency;
+    logic [POWER_W-1:0]       floor_level;
+    logic [POWER_W-1:0]       peak;
+    logic [ACQ_INDEX_W-1:0]   index;
+    logic [BIN_W-1:0]         bin;
+    logic [EXPONENT_W-1:0]    exponent;
+    logic                     passed;
+  } acq_candidate_t;
+
+  // Spacing of the code cross-correlation lines (1 kHz) and its reciprocal in 2^-32 steps
+  localparam logic [FREQ_W-1:0] LINE_STEP = 32'd262_395;
+  localparam int LINE_RECIPROCAL = 16_368;
 
   // Sub-bins inside a bin step, at most 1/(2T) apart
   localparam int SUBBIN_W = 5;

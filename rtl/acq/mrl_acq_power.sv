@@ -23,13 +23,16 @@ module mrl_acq_power
     output logic        [    POWER_W-1:0] o_second,
     output logic        [    POWER_W-1:0] o_before,
     output logic        [    POWER_W-1:0] o_after,
-    output logic        [ EXPONENT_W-1:0] o_exponent
+    output logic        [ EXPONENT_W-1:0] o_exponent,
+    output logic        [    POWER_W-1:0] o_floor,
+    output logic        [    POWER_W-1:0] o_probe
 );
 
   localparam int POINTS = 2 ** LOG2_POINTS;
   localparam int BANK_W = LOG2_POINTS - 1;
   localparam int SQUARE_W = 2 * DATA_W;
   localparam int PIPE = 5;
+  localparam int FLOOR_SUM_W = POWER_W + LOG2_POINTS;
 
   acq_tag_t                      tag_r;
   acq_tag_t                      tag;
@@ -93,6 +96,16 @@ module mrl_acq_power
   logic        [ EXPONENT_W-1:0] exponent_line_r    [   5];
   acq_tag_t                      tag_at_stage4;
   logic        [ EXPONENT_W-1:0] exponent_at_stage4;
+
+  // Floor and probe level of the last block
+  logic        [FLOOR_SUM_W-1:0] floor_sum;
+  logic        [FLOOR_SUM_W-1:0] floor_sum_r;
+  logic        [    POWER_W-1:0] probe_level;
+  logic        [    POWER_W-1:0] probe_level_r;
+  logic        [    POWER_W-1:0] floor_done_r;
+  logic        [    POWER_W-1:0] probe_done_r;
+  logic        [LOG2_POINTS-1:0] probe_distance;
+  logic                          probe_hit;
 
   // Track the block and its tag
   assign tag = i_first ? i_tag : tag_r;
@@ -278,6 +291,27 @@ module mrl_acq_power
   assign tag_at_stage4 = tag_line_r[4];
   assign exponent_at_stage4 = exponent_line_r[4];
 
+  // Sum the final values for the floor and keep the largest within one sample of the probe
+  assign probe_distance = hold_index_r - tag_at_stage4.probe;
+  assign probe_hit = probe_distance == '0 || probe_distance == LOG2_POINTS'(1)
+      || probe_distance == '1;
+  assign floor_sum = (stage_first_r[4] ? '0 : floor_sum_r) + FLOOR_SUM_W'(hold_value_r);
+  assign probe_level = (stage_first_r[4] ? '0 : probe_level_r);
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[4] && stage_peak_r[4]) begin
+      floor_sum_r   <= floor_sum;
+      probe_level_r <= probe_hit && hold_value_r > probe_level ? hold_value_r : probe_level;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_valid_r[4] && stage_last_r[4] && stage_peak_r[4]) begin
+      floor_done_r <= POWER_W'(floor_sum >> LOG2_POINTS);
+      probe_done_r <= probe_hit && hold_value_r > probe_level ? hold_value_r : probe_level;
+    end
+  end
+
   // Collect the neighbours one cycle after the peak
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -295,6 +329,8 @@ module mrl_acq_power
       o_peak <= peak_value;
       o_second <= second_value;
       o_exponent <= peak_exponent_r;
+      o_floor <= floor_done_r;
+      o_probe <= probe_done_r;
     end
   end
 

@@ -4,133 +4,224 @@ module mrl_acq_xcorr
   import mrl_pkg::*;
   import mrl_acq_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_start,
-    input  logic                          i_abort,
-    input  logic        [    GUARD_W-1:0] i_guard_steps,
-    input  logic        [   MARGIN_W-1:0] i_margin,
-    input  logic        [  PRN_COUNT-1:0] i_refined,
-    input  logic                          i_pipeline_idle,
-    output logic                          o_done,
-    output logic                          o_busy,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_start,
+    input  logic                               i_abort,
+    input  logic        [         GUARD_W-1:0] i_guard_steps,
+    input  logic        [        MARGIN_W-1:0] i_margin,
+    input  logic        [          FREQ_W-1:0] i_uncertainty,
+    input  logic        [       PRN_COUNT-1:0] i_refined,
+    input  logic                               i_pipeline_idle,
+    output logic                               o_done,
+    output logic                               o_busy,
     // jobs
-    output logic                          o_job_valid,
-    output acq_tag_t                      o_job,
-    input  logic                          i_job_ready,
+    output logic                               o_job_valid,
+    output acq_tag_t                           o_job,
+    input  logic                               i_job_ready,
     // replica cells
-    input  logic                          i_cell_valid,
-    input  acq_tag_t                      i_cell_tag,
-    input  logic        [ACQ_INDEX_W-1:0] i_peak_index,
-    input  logic        [    POWER_W-1:0] i_peak,
-    input  logic        [ EXPONENT_W-1:0] i_exponent,
+    input  logic                               i_cell_valid,
+    // Only the scale flag and the partner are read from the tag
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  acq_tag_t                           i_cell_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [         POWER_W-1:0] i_peak,
+    input  logic        [      EXPONENT_W-1:0] i_exponent,
+    input  logic        [         POWER_W-1:0] i_probe,
+    // candidates and entry floors
+    output logic                               o_cand_read,
+    output logic        [CANDIDATE_ADDR_W-1:0] o_cand_address,
+    input  logic        [                63:0] i_cand_data,
+    output logic        [           PRN_W-1:0] o_floor_prn,
+    input  logic        [         POWER_W-1:0] i_entry_floor,
     // result table
-    output logic        [      PRN_W-1:0] o_issue_peek_prn,
-    input  logic signed [     FREQ_W-1:0] i_issue_frequency,
-    output logic        [      PRN_W-1:0] o_peek_prn,
-    input  logic                          i_peek_ready,
-    input  acq_result_t                   i_peek,
-    output logic                          o_write,
-    output logic        [      PRN_W-1:0] o_write_prn,
-    output acq_result_t                   o_write_entry
+    output logic        [           PRN_W-1:0] o_peek_prn,
+    input  logic                               i_peek_fresh,
+    input  acq_result_t                        i_peek,
+    output logic                               o_write,
+    output logic        [           PRN_W-1:0] o_write_prn,
+    output acq_result_t                        o_write_entry
 );
 
   localparam int MANTISSA_W = 16;
   localparam int SCALE_W = 7;
-  localparam int COMPARE_W = 144;
-  localparam int WIDE_W = 48;
+  localparam int COMPARE_W = 128;
+  localparam int WIDE_W = 136;
   localparam int DRAIN_CYCLES = 32;
+  localparam int LINE_CYCLES = 7;
+  localparam int PRODUCT_CYCLES = 5;
+  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int WORD_W = 64;
+  localparam int WORD_INDEX_W = $clog2(CANDIDATE_WORDS);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [4:0] {
     X_IDLE,
     X_STRONGEST,
-    X_GUARD,
+    X_GUARD_ENTRY,
+    X_GUARD_TEST,
+    X_GUARD_READ,
+    X_GUARD_WAIT,
+    X_SCALE,
+    X_NEXT,
+    X_ENTRY,
+    X_READ,
+    X_FETCH,
+    X_LOAD,
+    X_CHECK,
+    X_PLAN,
+    X_LINE,
     X_ISSUE,
     X_WAIT,
     X_SWEEP,
     X_DONE
   } state_e;
 
-  typedef enum logic [2:0] {
-    C_IDLE,
-    C_NORMALIZE,
-    C_PRODUCT,
-    C_MARGIN,
-    C_COMPARE,
-    C_WRITE
-  } check_e;
+  typedef enum logic [3:0] {
+    D_IDLE,
+    D_NORMALIZE,
+    D_PRODUCT,
+    D_SHIFT,
+    D_ADD,
+    D_COMPARE,
+    D_ENTRY,
+    D_READ,
+    D_FETCH,
+    D_WRITE
+  } decide_e;
 
-  state_e                                  state_r;
-  check_e                                  check_r;
-  logic        [                PRN_W-1:0] scan_r;
-  logic                                    scan_last;
-  logic                                    scanning;
-  logic                                    scan_step;
+  // One queue entry per leak cell in flight, and one marker after the last cell of a PRN
+  typedef struct packed {
+    logic                   marker;
+    logic [PRN_W-1:0]       prn;
+    logic [CANDIDATE_W-1:0] candidate;
+    logic                   slot;
+    logic [POWER_W-1:0]     peak;
+    logic [EXPONENT_W-1:0]  exponent;
+    logic [POWER_W-1:0]     floor_level;
+  } pending_t;
 
-  // The entry read for a scan step arrives two cycles later
-  logic        [                      1:0] scan_take_r;
-  state_e                                  scan_state_r      [2];
-  logic        [                PRN_W-1:0] scan_prn_r        [2];
-  logic        [                PRN_W-1:0] peek_prn_r;
-  logic        [                      1:0] peek_fresh_r;
-  logic                                    guard_pending;
-  logic                                    strongest_take;
-  logic                                    guard_take;
-  logic                                    sweep_take;
+  state_e                                      state_r;
+  decide_e                                     decide_r;
+  logic           [                 PRN_W-1:0] prn_r;
+  logic           [           CANDIDATE_W-1:0] candidate_r;
+  logic           [          WORD_INDEX_W-1:0] word_r;
+  logic           [          WORD_INDEX_W-1:0] read_word_r;
+  logic                                        slot_r;
+  logic           [                       3:0] count_r;
+  logic                                        peek_stable;
+  logic           [                 PRN_W-1:0] peek_named_r;
+  logic                                        scan_take;
+  logic                                        last_prn;
 
-  // The two strongest detected PRNs, their scale cells and the PRNs they may have leaked into
-  logic        [                      1:0] strong_valid_r;
-  logic        [                PRN_W-1:0] strong_prn_r      [2];
-  logic        [              POWER_W-1:0] strong_peak_r     [2];
-  logic        [           EXPONENT_W-1:0] strong_exponent_r [2];
-  logic        [          ACQ_INDEX_W-1:0] strong_phase_r    [2];
-  logic signed [               FREQ_W-1:0] strong_freq_r     [2];
-  logic        [              POWER_W-1:0] scale_peak_r      [2];
-  logic        [           EXPONENT_W-1:0] scale_exponent_r  [2];
-  logic        [            PRN_COUNT-1:0] check_mask_r      [2];
-  logic        [            PRN_COUNT-1:0] any_check;
+  // Strong PRNs and their scale cells
+  logic           [                       1:0] strong_valid_r;
+  logic           [                 PRN_W-1:0] strong_prn_r       [          2];
+  logic           [               POWER_W-1:0] strong_peak_r      [          2];
+  logic           [            EXPONENT_W-1:0] strong_exponent_r  [          2];
+  logic           [           ACQ_INDEX_W-1:0] strong_phase_r     [          2];
+  logic signed    [                FREQ_W-1:0] strong_freq_r      [          2];
+  logic           [               POWER_W-1:0] scale_peak_r       [          2];
+  logic           [            EXPONENT_W-1:0] scale_exponent_r   [          2];
+  logic                                        stronger_0;
+  logic                                        stronger_1;
+  logic                                        scale_code_r;
 
-  // Issue walk: scale cells first, then the code and replicas of each checked PRN
-  logic                                    scale_phase_r;
-  logic                                    slot_r;
-  logic        [                      1:0] step_r;
-  logic        [                PRN_W-1:0] prn_r;
-  logic                                    job_fire;
-  logic                                    issue_done_r;
-  logic                                    next_found;
-  logic        [                PRN_W-1:0] next_prn;
-  logic        [                      7:0] outstanding_r;
-  logic        [                      5:0] drain_count_r;
+  // Examined candidates per PRN, from the guard scan
+  logic           [             PRN_COUNT-1:0] examined_r;
+  logic           [           CANDIDATE_W-1:0] last_r             [  PRN_COUNT];
+  logic                                        any_checked_r;
+  logic           [            CANDIDATES-1:0] guard_hits_r;
+  logic           [            CANDIDATES-1:0] guard_hits;
+  logic                                        guard_checked;
+  logic                                        guard_passed_r;
+
+  // Walk over the examined candidates of one PRN
+  // The walk and the guard scan read only some fields of a candidate
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [CANDIDATE_WORDS*WORD_W-1:0] line_r;
+  acq_candidate_t                              line_cand;
+  acq_candidate_t                              read_cand;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        walk_read;
+  logic                                        guard_read;
+  logic                                        read_pipe_r;
+  logic           [                       1:0] checked_r;
+  logic                                        code_issued_r;
+  logic                                        prn_issued_r;
+  logic           [               POWER_W-1:0] cand_peak_r;
+  logic           [            EXPONENT_W-1:0] cand_exponent_r;
+  logic           [               POWER_W-1:0] cand_floor_r;
+  logic           [           ACQ_INDEX_W-1:0] cand_index_r;
+  logic signed    [                FREQ_W-1:0] cand_freq_r;
+  logic                                        next_found;
+  logic           [                 PRN_W-1:0] next_prn;
+  logic                                        q2_pending_r;
+  logic                                        marker_due_r;
+  logic                                        job_fire;
+  logic                                        leak_fire;
+
+  // Replica frequency toward the nearest line
+  logic signed    [                FREQ_W-1:0] difference_r;
+  logic signed    [               FREQ_W+15:0] line_product;
+  logic signed    [                      15:0] line_number;
+  logic signed    [                      35:0] line_frequency;
+  logic signed    [                FREQ_W+7:0] line_error;
+  logic signed    [                FREQ_W+7:0] uncertainty;
+  logic signed    [                FREQ_W-1:0] replica_freq_r;
+
+  // Pending leak cells
+  pending_t                                    queue_r            [QUEUE_DEPTH];
+  logic           [               QUEUE_W-1:0] queue_write_r;
+  logic           [               QUEUE_W-1:0] queue_read_r;
+  logic           [                 QUEUE_W:0] queue_count_r;
+  logic                                        queue_push;
+  logic                                        queue_pop;
+  logic                                        marker_push;
+  pending_t                                    queue_in;
+  pending_t                                    head;
+  logic                                        queue_full;
 
   // Leak decision
-  // The replica cell needs only its PRN pair and kind from the tag
+  logic                                        cell_pending_r;
+  logic           [               POWER_W-1:0] level_r;
+  logic           [            EXPONENT_W-1:0] leak_exponent_r;
+  logic           [            CANDIDATES-1:0] leak_r;
+  logic           [             PRN_COUNT-1:0] moved_r;
+  logic signed    [              MANTISSA_W:0] weak_mantissa_r;
+  logic signed    [              MANTISSA_W:0] scale_mantissa_r;
+  logic signed    [              MANTISSA_W:0] strong_mantissa_r;
+  logic signed    [              MANTISSA_W:0] level_mantissa_r;
+  logic signed    [              MANTISSA_W:0] floor_mantissa_r;
+  logic           [               SCALE_W-1:0] left_exponent_r;
+  logic           [               SCALE_W-1:0] leak_scale_r;
+  logic           [               SCALE_W-1:0] floor_scale_r;
+  logic signed    [          2*MANTISSA_W+1:0] left_product;
+  logic signed    [          2*MANTISSA_W+1:0] leak_product;
+  logic signed    [          2*MANTISSA_W+1:0] floor_product;
+  logic signed    [ 2*MANTISSA_W+MARGIN_W+2:0] leak_margin;
+  logic signed    [ 2*MANTISSA_W+MARGIN_W+2:0] floor_margin;
+  logic           [                WIDE_W-1:0] left_wide_r;
+  logic           [                WIDE_W-1:0] leak_wide_r;
+  logic           [                WIDE_W-1:0] floor_wide_r;
+  logic           [                WIDE_W-1:0] right_wide_r;
+  logic           [                       2:0] wait_r;
+  logic                                        decide_slot;
+  logic           [                       2:0] chosen;
+  logic                                        moved;
+  logic                                        decide_peek;
+  logic                                        decide_read;
+  logic                                        decide_take;
+  logic           [          WORD_INDEX_W-1:0] decide_word_r;
+  logic           [          WORD_INDEX_W-1:0] decide_read_word_r;
+  logic                                        decide_pipe_r;
+  // A move takes every field of the candidate but its floor
   /* verilator lint_off UNUSEDSIGNAL */
-  acq_tag_t                                cell_tag_r;
+  logic           [CANDIDATE_WORDS*WORD_W-1:0] decide_line_r;
+  acq_candidate_t                              moved_cand;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [          ACQ_INDEX_W-1:0] cell_index_r;
-  logic        [              POWER_W-1:0] cell_peak_r;
-  logic        [           EXPONENT_W-1:0] cell_exponent_r;
-  logic                                    cell_pending_r;
-  logic                                    cell_slot;
-  logic        [          ACQ_INDEX_W-1:0] predicted;
-  logic        [          ACQ_INDEX_W-1:0] distance;
-  logic                                    phase_match_r;
-  logic signed [             MANTISSA_W:0] weak_mantissa_r;
-  logic signed [             MANTISSA_W:0] scale_mantissa_r;
-  logic signed [             MANTISSA_W:0] strong_mantissa_r;
-  logic signed [             MANTISSA_W:0] leak_mantissa_r;
-  logic        [              SCALE_W-1:0] left_exponent_r;
-  logic        [              SCALE_W-1:0] right_exponent_r;
-  logic signed [         2*MANTISSA_W+1:0] left_product;
-  logic signed [         2*MANTISSA_W+1:0] right_product;
-  logic signed [2*MANTISSA_W+MARGIN_W+2:0] margin_product;
-  logic        [                      2:0] wait_r;
-  logic        [   MANTISSA_W+SCALE_W-1:0] weak_norm;
-  logic        [   MANTISSA_W+SCALE_W-1:0] scale_norm;
-  logic        [   MANTISSA_W+SCALE_W-1:0] strong_norm;
-  logic        [   MANTISSA_W+SCALE_W-1:0] leak_norm;
-  logic                                    demote_r;
-  logic                                    cell_retired;
+  logic                                        drained;
+  logic           [                       5:0] drain_count_r;
 
   // Compare two powers on a common exponent
   function automatic logic stronger(logic [POWER_W-1:0] a, logic [SCALE_W-1:0] a_exponent,
@@ -147,23 +238,6 @@ module mrl_acq_xcorr
     return wide_a > wide_b;
   endfunction
 
-  // True when a * 2^a_exponent <= b * 2^b_exponent
-  function automatic logic at_most(logic [WIDE_W-1:0] a, logic [SCALE_W-1:0] a_exponent,
-                                   logic [WIDE_W-1:0] b, logic [SCALE_W-1:0] b_exponent);
-    logic [COMPARE_W-1:0] wide_a;
-    logic [COMPARE_W-1:0] wide_b;
-    wide_a = COMPARE_W'(a);
-    wide_b = COMPARE_W'(b);
-    if (a_exponent >= b_exponent) begin
-      wide_a = a_exponent - b_exponent > SCALE_W'(COMPARE_W - WIDE_W) ? {COMPARE_W{a != '0}}
-          : wide_a << (a_exponent - b_exponent);
-    end else begin
-      wide_b = b_exponent - a_exponent > SCALE_W'(COMPARE_W - WIDE_W) ? {COMPARE_W{b != '0}}
-          : wide_b << (b_exponent - a_exponent);
-    end
-    return wide_a <= wide_b;
-  endfunction
-
   // Keep the top 16 bits of a power and count the dropped bits
   function automatic logic [MANTISSA_W+SCALE_W-1:0] normalize(logic [POWER_W-1:0] value);
     logic [SCALE_W-1:0] drop;
@@ -176,94 +250,323 @@ module mrl_acq_xcorr
     return {MANTISSA_W'(value >> drop), drop};
   endfunction
 
-  // Scan the table once per pass
-  assign scan_last  = scan_r == PRN_W'(PRN_COUNT - 1);
-  assign scanning   = state_r == X_STRONGEST || state_r == X_GUARD || state_r == X_SWEEP;
-  assign scan_step  = scanning && i_peek_ready;
-  assign o_peek_prn = scanning ? scan_r : cell_tag_r.prn;
+
+  // Guard test of a candidate against one strong PRN as it stands
+  function automatic logic checked_by(
+      logic valid, logic [PRN_W-1:0] strong_prn, logic [POWER_W-1:0] strong_peak,
+      logic [EXPONENT_W-1:0] strong_exponent, logic [PRN_W-1:0] prn, logic [POWER_W-1:0] peak,
+      logic [EXPONENT_W-1:0] exponent, logic [GUARD_W-1:0] guard);
+    return valid && strong_prn != prn && stronger(strong_peak, SCALE_W'(strong_exponent), peak,
+                                                  SCALE_W'(exponent) + SCALE_W'(guard));
+  endfunction
+
+  // Name one PRN at a time and take the entry once it is shown for that PRN
+  assign decide_peek = decide_r == D_ENTRY;
+  assign o_peek_prn = decide_peek ? head.prn : prn_r;
+  assign peek_stable = i_peek_fresh && o_peek_prn == peek_named_r;
+  assign scan_take = peek_stable && !decide_peek && state_r inside {X_STRONGEST, X_GUARD_ENTRY,
+      X_ENTRY, X_SWEEP};
+  assign decide_take = peek_stable && decide_peek;
+  assign last_prn = prn_r == PRN_W'(PRN_COUNT - 1);
+
+  always_ff @(posedge i_clk) begin
+    peek_named_r <= o_peek_prn;
+  end
+
+  assign stronger_0 = stronger(
+      i_peek.peak, SCALE_W'(i_peek.exponent), strong_peak_r[0], SCALE_W'(strong_exponent_r[0])
+  );
+  assign stronger_1 = stronger(
+      i_peek.peak, SCALE_W'(i_peek.exponent), strong_peak_r[1], SCALE_W'(strong_exponent_r[1])
+  );
+
+  // Candidate RAM reads, a decision first and the walk when the decision does not read
+  assign decide_read = decide_r == D_READ;
+  assign walk_read = state_r == X_READ && !decide_read;
+  assign guard_read = state_r == X_GUARD_READ;
+  assign o_cand_read = decide_read || walk_read || guard_read;
+  assign o_cand_address = decide_read ? {head.prn, chosen[CANDIDATE_W-1:0], decide_word_r}
+      : {prn_r, candidate_r, word_r};
+  assign read_cand = acq_candidate_t'((CANDIDATE_WORDS * WORD_W)'(i_cand_data));
+  assign line_cand = acq_candidate_t'(line_r[$bits(acq_candidate_t)-1:0]);
+  assign moved_cand = acq_candidate_t'(decide_line_r[$bits(acq_candidate_t)-1:0]);
+  assign o_floor_prn = prn_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scan_take_r  <= '0;
-      peek_fresh_r <= '0;
+      read_pipe_r <= 1'b0;
     end else begin
-      scan_take_r  <= {scan_take_r[0], scan_step};
-      peek_fresh_r <= {peek_fresh_r[0] && o_peek_prn == peek_prn_r, !scanning && i_peek_ready};
+      read_pipe_r <= walk_read;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    scan_state_r <= '{state_r, scan_state_r[0]};
-    scan_prn_r   <= '{scan_r, scan_prn_r[0]};
-    peek_prn_r   <= o_peek_prn;
+    if (walk_read) begin
+      read_word_r <= word_r;
+    end
+    if (read_pipe_r) begin
+      line_r[read_word_r*WORD_W+:WORD_W] <= i_cand_data;
+    end
   end
 
-  assign strongest_take = scan_take_r[1] && scan_state_r[1] == X_STRONGEST;
-  assign guard_take = scan_take_r[1] && scan_state_r[1] == X_GUARD;
-  assign sweep_take = scan_take_r[1] && scan_state_r[1] == X_SWEEP;
-  assign guard_pending = guard_take || scan_take_r[0] && scan_state_r[0] == X_GUARD;
+  // Lowest examined PRN after the one walked last
+  always_comb begin
+    next_found = 1'b0;
+    next_prn   = '0;
+    for (int prn = PRN_COUNT - 1; prn >= 0; prn--) begin
+      if (examined_r[prn] && (PRN_W'(prn) > prn_r || !prn_issued_r)) begin
+        next_found = 1'b1;
+        next_prn   = PRN_W'(prn);
+      end
+    end
+  end
 
+  // Jobs
+  assign o_job_valid = !i_abort && (state_r == X_SCALE && any_checked_r
+      || state_r == X_ISSUE && (!code_issued_r || !queue_full));
+  assign job_fire = o_job_valid && i_job_ready;
+  assign leak_fire = job_fire && state_r == X_ISSUE && code_issued_r;
+
+  always_comb begin
+    o_job = '0;
+    o_job.first_block = 1'b1;
+    o_job.last_block = 1'b1;
+    o_job.first_cell = 1'b1;
+    o_job.last_cell = 1'b1;
+    if (state_r == X_SCALE) begin
+      o_job.prn = strong_prn_r[slot_r];
+      o_job.code = scale_code_r;
+      o_job.replica = !scale_code_r;
+      o_job.scale = 1'b1;
+      o_job.partner = strong_prn_r[slot_r];
+    end else begin
+      o_job.prn = prn_r;
+      o_job.code = !code_issued_r;
+      o_job.replica = code_issued_r;
+      o_job.partner = strong_prn_r[slot_r];
+      o_job.frequency = replica_freq_r;
+      o_job.seek = strong_phase_r[slot_r];
+      o_job.probe = cand_index_r;
+    end
+  end
+
+  // Replica frequency, the difference moved toward the nearest line by the uncertainty
+  mrl_acq_mul #(
+      .A_W(FREQ_W),
+      .B_W(16)
+  ) u_line (
+      .i_clk    (i_clk),
+      .i_a      (difference_r),
+      .i_b      (16'(LINE_RECIPROCAL)),
+      .o_product(line_product)
+  );
+
+  assign line_number = 16'((line_product + (FREQ_W + 16)'(64'd1 << 31)) >>> 32);
+
+  mrl_acq_mul #(
+      .A_W(16),
+      .B_W(20)
+  ) u_line_frequency (
+      .i_clk    (i_clk),
+      .i_a      (line_number),
+      .i_b      (20'(LINE_STEP)),
+      .o_product(line_frequency)
+  );
+
+  assign line_error  = (FREQ_W + 8)'(difference_r) - (FREQ_W + 8)'(line_frequency);
+  assign uncertainty = (FREQ_W + 8)'(i_uncertainty);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == X_PLAN) begin
+      difference_r <= cand_freq_r - strong_freq_r[slot_r];
+    end
+    if (state_r == X_LINE && count_r == 4'(LINE_CYCLES)) begin
+      replica_freq_r <= line_error > uncertainty ? difference_r - $signed(i_uncertainty) :
+          line_error < -uncertainty ? difference_r + $signed(i_uncertainty) :
+          FREQ_W'(line_frequency);
+    end
+  end
+
+  // Sequencer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= X_IDLE;
-      scan_r  <= '0;
-      o_done  <= 1'b0;
+      prn_r <= '0;
+      candidate_r <= '0;
+      word_r <= '0;
+      slot_r <= 1'b0;
+      count_r <= '0;
+      prn_issued_r <= 1'b0;
+      code_issued_r <= 1'b0;
+      scale_code_r <= 1'b1;
+      o_done <= 1'b0;
     end else begin
       o_done <= 1'b0;
       case (state_r)
         X_IDLE: begin
           if (i_start) begin
             state_r <= X_STRONGEST;
-            scan_r  <= '0;
+            prn_r   <= '0;
           end
         end
 
         X_STRONGEST: begin
-          if (scan_step) begin
-            scan_r <= scan_r + PRN_W'(1);
-            if (scan_last) begin
-              state_r <= X_GUARD;
+          if (scan_take) begin
+            prn_r <= prn_r + PRN_W'(1);
+            if (last_prn) begin
+              state_r <= X_GUARD_ENTRY;
+              slot_r <= 1'b0;
+              scale_code_r <= 1'b1;
             end
           end
         end
 
-        X_GUARD: begin
-          if (scan_step) begin
-            scan_r <= scan_r + PRN_W'(1);
-            if (scan_last) begin
-              state_r <= X_ISSUE;
+        // Candidate 0 is the entry, the others are read from word 0 of their RAM lines
+        X_GUARD_ENTRY: begin
+          if (scan_take) begin
+            candidate_r <= '0;
+            word_r <= '0;
+            if (i_peek.valid) begin
+              state_r <= X_GUARD_TEST;
+            end else begin
+              prn_r <= prn_r + PRN_W'(1);
+              if (last_prn) begin
+                state_r <= X_SCALE;
+              end
             end
           end
         end
 
-        X_ISSUE: begin
-          if (i_abort || issue_done_r) begin
+        X_GUARD_TEST: begin
+          if (candidate_r == CANDIDATE_W'(CANDIDATES - 1)) begin
+            prn_r   <= prn_r + PRN_W'(1);
+            state_r <= last_prn ? X_SCALE : X_GUARD_ENTRY;
+          end else begin
+            candidate_r <= candidate_r + CANDIDATE_W'(1);
+            state_r <= X_GUARD_READ;
+          end
+        end
+
+        X_GUARD_READ: state_r <= X_GUARD_WAIT;
+
+        X_GUARD_WAIT: state_r <= X_GUARD_TEST;
+
+        // Code spectrum and scale cell of q1, then of q2
+        X_SCALE: begin
+          if (i_abort || !strong_valid_r[0] || !any_checked_r) begin
             state_r <= X_WAIT;
+          end else if (job_fire) begin
+            scale_code_r <= !scale_code_r;
+            if (!scale_code_r && !slot_r && strong_valid_r[1]) begin
+              slot_r <= 1'b1;
+            end else if (!scale_code_r) begin
+              state_r <= X_NEXT;
+              prn_issued_r <= 1'b0;
+            end
+          end
+        end
+
+        // Hold PRNs after q2 until q2 is decided, because a move changes its entry
+        X_NEXT: begin
+          if (i_abort || !next_found) begin
+            state_r <= X_WAIT;
+          end else if (!(q2_pending_r && next_prn > strong_prn_r[1]) && !queue_full) begin
+            prn_r <= next_prn;
+            prn_issued_r <= 1'b1;
+            code_issued_r <= 1'b0;
+            candidate_r <= '0;
+            state_r <= X_ENTRY;
+          end
+        end
+
+        X_ENTRY: begin
+          if (scan_take) begin
+            state_r <= X_CHECK;
+          end
+        end
+
+        // Words 0 and 1 hold the peak, exponent, phase, floor and frequency
+        X_READ: begin
+          if (walk_read) begin
+            word_r <= word_r + WORD_INDEX_W'(1);
+            if (word_r == WORD_INDEX_W'(1)) begin
+              state_r <= X_FETCH;
+            end
+          end
+        end
+
+        X_FETCH: state_r <= X_LOAD;
+
+        X_LOAD: state_r <= X_CHECK;
+
+        X_CHECK: begin
+          slot_r  <= 1'b0;
+          state_r <= X_PLAN;
+        end
+
+        // Leak cell against each strong PRN that checks the candidate
+        X_PLAN: begin
+          count_r <= '0;
+          if (checked_r[slot_r]) begin
+            state_r <= X_LINE;
+          end else if (!slot_r) begin
+            slot_r <= 1'b1;
+          end else if (candidate_r != last_r[prn_r]) begin
+            candidate_r <= candidate_r + CANDIDATE_W'(1);
+            word_r <= '0;
+            state_r <= X_READ;
+          end else begin
+            state_r <= X_NEXT;
+          end
+        end
+
+        X_LINE: begin
+          count_r <= count_r + 4'd1;
+          if (count_r == 4'(LINE_CYCLES)) begin
+            state_r <= X_ISSUE;
+          end
+        end
+
+        // The code job of the PRN goes ahead of its first leak cell
+        X_ISSUE: begin
+          if (i_abort) begin
+            state_r <= X_WAIT;
+          end else if (job_fire && !code_issued_r) begin
+            code_issued_r <= 1'b1;
+          end else if (leak_fire) begin
+            if (!slot_r) begin
+              slot_r  <= 1'b1;
+              state_r <= X_PLAN;
+            end else if (candidate_r != last_r[prn_r]) begin
+              candidate_r <= candidate_r + CANDIDATE_W'(1);
+              word_r <= '0;
+              state_r <= X_READ;
+            end else begin
+              state_r <= X_NEXT;
+            end
           end
         end
 
         // Wait until every replica cell is decided and the engines are empty
         X_WAIT: begin
-          if (drain_count_r == 6'(DRAIN_CYCLES)) begin
+          if (drained) begin
             state_r <= i_abort ? X_DONE : X_SWEEP;
+            prn_r   <= '0;
           end
         end
 
         X_SWEEP: begin
-          if (scan_step) begin
-            scan_r <= scan_r + PRN_W'(1);
-            if (scan_last) begin
+          if (scan_take) begin
+            prn_r <= prn_r + PRN_W'(1);
+            if (last_prn) begin
               state_r <= X_DONE;
             end
           end
         end
 
-        // Let the last swept entries reach the table first
         X_DONE: begin
-          if (scan_take_r == '0) begin
-            o_done  <= 1'b1;
-            state_r <= X_IDLE;
-          end
+          o_done  <= 1'b1;
+          state_r <= X_IDLE;
         end
 
         default: state_r <= X_IDLE;
@@ -273,215 +576,222 @@ module mrl_acq_xcorr
 
   assign o_busy = state_r != X_IDLE;
 
-  // Find the two strongest detected PRNs
+  // Find the two strongest detected PRNs, the lowest PRN on a tie
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (state_r == X_IDLE && i_start)) begin
       strong_valid_r <= '0;
-    end else if (strongest_take && i_peek.detected) begin
-      if (!strong_valid_r[0] || stronger(
-              i_peek.peak,
-              SCALE_W'(i_peek.exponent),
-              strong_peak_r[0],
-              SCALE_W'(strong_exponent_r[0])
-          )) begin
+    end else if (state_r == X_STRONGEST && scan_take && i_peek.detected) begin
+      if (!strong_valid_r[0] || stronger_0) begin
         strong_valid_r <= {strong_valid_r[0], 1'b1};
-      end else if (!strong_valid_r[1] || stronger(
-              i_peek.peak,
-              SCALE_W'(i_peek.exponent),
-              strong_peak_r[1],
-              SCALE_W'(strong_exponent_r[1])
-          )) begin
+      end else if (!strong_valid_r[1] || stronger_1) begin
         strong_valid_r[1] <= 1'b1;
       end
     end
   end
 
+  // A move of q2 changes its entry for the PRNs after it
   always_ff @(posedge i_clk) begin
-    if (strongest_take && i_peek.detected) begin
-      if (!strong_valid_r[0] || stronger(
-              i_peek.peak,
-              SCALE_W'(i_peek.exponent),
-              strong_peak_r[0],
-              SCALE_W'(strong_exponent_r[0])
-          )) begin
+    if (state_r == X_STRONGEST && scan_take && i_peek.detected) begin
+      if (!strong_valid_r[0] || stronger_0) begin
         strong_prn_r[1] <= strong_prn_r[0];
         strong_peak_r[1] <= strong_peak_r[0];
         strong_exponent_r[1] <= strong_exponent_r[0];
         strong_phase_r[1] <= strong_phase_r[0];
         strong_freq_r[1] <= strong_freq_r[0];
-        strong_prn_r[0] <= scan_prn_r[1];
+        strong_prn_r[0] <= prn_r;
         strong_peak_r[0] <= i_peek.peak;
         strong_exponent_r[0] <= i_peek.exponent;
         strong_phase_r[0] <= i_peek.code_phase;
         strong_freq_r[0] <= i_peek.frequency;
-      end else if (!strong_valid_r[1] || stronger(
-              i_peek.peak,
-              SCALE_W'(i_peek.exponent),
-              strong_peak_r[1],
-              SCALE_W'(strong_exponent_r[1])
-          )) begin
-        strong_prn_r[1] <= scan_prn_r[1];
+      end else if (!strong_valid_r[1] || stronger_1) begin
+        strong_prn_r[1] <= prn_r;
         strong_peak_r[1] <= i_peek.peak;
         strong_exponent_r[1] <= i_peek.exponent;
         strong_phase_r[1] <= i_peek.code_phase;
         strong_freq_r[1] <= i_peek.frequency;
       end
+    end else if (decide_r == D_WRITE && moved && strong_valid_r[1]
+                 && head.prn == strong_prn_r[1]) begin
+      strong_peak_r[1] <= moved_cand.peak;
+      strong_exponent_r[1] <= moved_cand.exponent;
+      strong_phase_r[1] <= moved_cand.index;
+      strong_freq_r[1] <= moved_cand.frequency;
     end
   end
 
-  // Mark each detected PRN more than 2^G below a strong one
+  // Guard scan: the last candidate that passes the ratio test, and whether one up to it is checked
+  always_ff @(posedge i_clk) begin
+    if (state_r == X_GUARD_ENTRY && scan_take) begin
+      cand_peak_r <= i_peek.peak;
+      cand_exponent_r <= i_peek.exponent;
+      guard_passed_r <= i_peek.detected;
+    end else if (state_r == X_GUARD_WAIT) begin
+      cand_peak_r <= read_cand.peak;
+      cand_exponent_r <= read_cand.exponent;
+      guard_passed_r <= read_cand.passed;
+    end else if (state_r == X_ENTRY && scan_take) begin
+      cand_peak_r <= i_peek.peak;
+      cand_exponent_r <= i_peek.exponent;
+      cand_floor_r <= i_entry_floor;
+      cand_index_r <= i_peek.code_phase;
+      cand_freq_r <= i_peek.frequency;
+    end else if (state_r == X_LOAD) begin
+      cand_peak_r <= line_cand.peak;
+      cand_exponent_r <= line_cand.exponent;
+      cand_floor_r <= line_cand.floor_level;
+      cand_index_r <= line_cand.index;
+      cand_freq_r <= line_cand.frequency;
+    end else if (state_r == X_CHECK) begin
+      checked_r[0] <= checked_by(
+          strong_valid_r[0],
+          strong_prn_r[0],
+          strong_peak_r[0],
+          strong_exponent_r[0],
+          prn_r,
+          cand_peak_r,
+          cand_exponent_r,
+          i_guard_steps
+      );
+      checked_r[1] <= checked_by(
+          strong_valid_r[1],
+          strong_prn_r[1],
+          strong_peak_r[1],
+          strong_exponent_r[1],
+          prn_r,
+          cand_peak_r,
+          cand_exponent_r,
+          i_guard_steps
+      );
+    end
+  end
+
+  assign guard_checked = checked_by(
+      strong_valid_r[0],
+      strong_prn_r[0],
+      strong_peak_r[0],
+      strong_exponent_r[0],
+      prn_r,
+      cand_peak_r,
+      cand_exponent_r,
+      i_guard_steps
+  ) || checked_by(
+      strong_valid_r[1],
+      strong_prn_r[1],
+      strong_peak_r[1],
+      strong_exponent_r[1],
+      prn_r,
+      cand_peak_r,
+      cand_exponent_r,
+      i_guard_steps
+  );
+
+  always_comb begin
+    guard_hits = guard_hits_r;
+    guard_hits[candidate_r] = guard_checked;
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r == X_IDLE && i_start) begin
-      check_mask_r[0] <= '0;
-      check_mask_r[1] <= '0;
-    end else if (guard_take && i_peek.detected) begin
-      for (int slot = 0; slot < 2; slot++) begin
-        check_mask_r[slot][scan_prn_r[1]] <= strong_valid_r[slot] && strong_prn_r[slot] != scan_prn_r[1]
-            && stronger(
-            strong_peak_r[slot],
-            SCALE_W'(strong_exponent_r[slot]),
-            i_peek.peak,
-            SCALE_W'(i_peek.exponent) + SCALE_W'(i_guard_steps)
-        );
+      examined_r <= '0;
+      any_checked_r <= 1'b0;
+    end else if (state_r == X_GUARD_TEST && guard_passed_r) begin
+      examined_r[prn_r] <= 1'b1;
+      last_r[prn_r] <= candidate_r;
+      if (guard_hits != '0) begin
+        any_checked_r <= 1'b1;
       end
     end
   end
 
-  assign any_check = check_mask_r[0] | check_mask_r[1];
-
-  // Lowest checked PRN after prn_r, or from PRN 1 at the start of the walk
-  always_comb begin
-    next_found = 1'b0;
-    next_prn   = '0;
-    for (int prn = PRN_COUNT - 1; prn >= 0; prn--) begin
-      if (any_check[prn] && (PRN_W'(prn) > prn_r || scale_phase_r)) begin
-        next_found = 1'b1;
-        next_prn   = PRN_W'(prn);
-      end
+  always_ff @(posedge i_clk) begin
+    if (state_r == X_GUARD_ENTRY) begin
+      guard_hits_r <= '0;
+    end else if (state_r == X_GUARD_TEST) begin
+      guard_hits_r <= guard_hits;
     end
   end
 
-  // Jobs: step 0 is the code spectrum, steps 1 and 2 the replicas of slots 0 and 1
-  assign o_issue_peek_prn = prn_r;
-  assign o_job_valid = state_r == X_ISSUE && !guard_pending && !issue_done_r && !i_abort;
-  assign job_fire = o_job_valid && i_job_ready;
+  // Queue a leak cell as it issues, and a marker once the PRN has issued its last
+  assign queue_full  = queue_count_r >= (QUEUE_W + 1)'(QUEUE_DEPTH - 1);
+  assign marker_push = state_r == X_NEXT && marker_due_r;
+  assign queue_push  = leak_fire || marker_push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == X_IDLE) begin
+      marker_due_r <= 1'b0;
+    end else if (leak_fire) begin
+      marker_due_r <= 1'b1;
+    end else if (marker_push) begin
+      marker_due_r <= 1'b0;
+    end
+  end
 
   always_comb begin
-    o_job = '0;
-    o_job.first_block = 1'b1;
-    o_job.last_block = 1'b1;
-    o_job.last_cell = 1'b1;
-    if (scale_phase_r) begin
-      o_job.prn = strong_prn_r[slot_r];
-      o_job.code = step_r == 2'd0;
-      o_job.replica = step_r != 2'd0;
-      o_job.scale = 1'b1;
-      o_job.partner = strong_prn_r[slot_r];
-      o_job.frequency = '0;
-    end else begin
-      o_job.prn = prn_r;
-      o_job.code = step_r == 2'd0;
-      o_job.replica = step_r != 2'd0;
-      o_job.partner = strong_prn_r[step_r==2'd2];
-      o_job.frequency = i_issue_frequency - strong_freq_r[step_r==2'd2];
+    queue_in = '0;
+    queue_in.marker = marker_push;
+    queue_in.prn = prn_r;
+    queue_in.candidate = candidate_r;
+    queue_in.slot = slot_r;
+    queue_in.peak = cand_peak_r;
+    queue_in.exponent = cand_exponent_r;
+    queue_in.floor_level = cand_floor_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_push) begin
+      queue_r[queue_write_r] <= queue_in;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      issue_done_r <= 1'b0;
-      scale_phase_r <= 1'b1;
-      slot_r <= 1'b0;
-      step_r <= '0;
-      prn_r <= '0;
-    end else if (state_r == X_GUARD) begin
-      issue_done_r <= 1'b0;
-      scale_phase_r <= 1'b1;
-      slot_r <= 1'b0;
-      step_r <= '0;
-      prn_r <= '0;
-    end else if (state_r == X_ISSUE && !guard_pending && any_check == '0) begin
-      issue_done_r <= 1'b1;
-    end else if (job_fire && scale_phase_r) begin
-      if (step_r == 2'd0) begin
-        step_r <= 2'd1;
-      end else if (!slot_r && strong_valid_r[1]) begin
-        slot_r <= 1'b1;
-        step_r <= 2'd0;
-      end else begin
-        scale_phase_r <= 1'b0;
-        step_r <= 2'd0;
-        prn_r <= next_prn;
-      end
-    end else if (job_fire) begin
-      if (step_r == 2'd0 && check_mask_r[0][prn_r]) begin
-        step_r <= 2'd1;
-      end else if (step_r != 2'd2 && check_mask_r[1][prn_r]) begin
-        step_r <= 2'd2;
-      end else if (next_found) begin
-        step_r <= 2'd0;
-        prn_r  <= next_prn;
-      end else begin
-        issue_done_r <= 1'b1;
-      end
-    end
-  end
-
-  // Count replica cells from issue to decision
-  assign cell_retired = (check_r == C_IDLE && cell_pending_r && cell_tag_r.scale) ||
-      check_r == C_WRITE;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      outstanding_r <= '0;
+      queue_write_r <= '0;
+      queue_read_r  <= '0;
+      queue_count_r <= '0;
     end else begin
-      outstanding_r <= outstanding_r + 8'(job_fire && o_job.replica) - 8'(cell_retired);
+      queue_write_r <= queue_write_r + QUEUE_W'(queue_push);
+      queue_read_r  <= queue_read_r + QUEUE_W'(queue_pop);
+      queue_count_r <= queue_count_r + (QUEUE_W + 1)'(queue_push) - (QUEUE_W + 1)'(queue_pop);
     end
   end
+
+  assign head = queue_r[queue_read_r];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r != X_WAIT || !i_pipeline_idle || outstanding_r != '0 ||
-        cell_pending_r || check_r != C_IDLE) begin
-      drain_count_r <= '0;
-    end else if (drain_count_r != 6'(DRAIN_CYCLES)) begin
-      drain_count_r <= drain_count_r + 6'd1;
+    if (!i_rst_n || state_r == X_IDLE) begin
+      q2_pending_r <= 1'b0;
+    end else if (marker_push && strong_valid_r[1] && prn_r == strong_prn_r[1]) begin
+      q2_pending_r <= 1'b1;
+    end else if (queue_pop && head.marker && head.prn == strong_prn_r[1]) begin
+      q2_pending_r <= 1'b0;
     end
   end
 
-  // Take each replica cell
+  // Take each replica cell, a scale cell at once
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cell_pending_r <= 1'b0;
-    end else if (i_cell_valid) begin
+    end else if (i_cell_valid && !i_cell_tag.scale) begin
       cell_pending_r <= 1'b1;
-    end else if (check_r == C_IDLE) begin
+    end else if (decide_r == D_NORMALIZE) begin
       cell_pending_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_cell_valid) begin
-      cell_tag_r <= i_cell_tag;
-      cell_index_r <= i_peak_index;
-      cell_peak_r <= i_peak;
-      cell_exponent_r <= i_exponent;
+    if (i_cell_valid && !i_cell_tag.scale) begin
+      level_r <= i_probe;
+      leak_exponent_r <= i_exponent;
+    end
+    if (i_cell_valid && i_cell_tag.scale) begin
+      scale_peak_r[i_cell_tag.partner!=strong_prn_r[0]] <= i_peak;
+      scale_exponent_r[i_cell_tag.partner!=strong_prn_r[0]] <= i_exponent;
     end
   end
 
-  assign cell_slot = cell_tag_r.partner != strong_prn_r[0];
+  // Leak when 16 P_c S_q <= M (P_q L + S_q floor), on 16-bit mantissas and computed exactly
+  assign decide_slot = head.slot;
 
-  always_ff @(posedge i_clk) begin
-    if (check_r == C_IDLE && cell_pending_r && cell_tag_r.scale) begin
-      scale_peak_r[cell_slot] <= cell_peak_r;
-      scale_exponent_r[cell_slot] <= cell_exponent_r;
-    end
-  end
-
-  // Predicted leak phase, the replica lag moved by the strong PRN's code phase
-  assign predicted = cell_index_r + strong_phase_r[cell_slot];
-  assign distance  = i_peek.code_phase - predicted;
-
-  // Demote when 16 * weak * scale <= margin * strong * leak, each power taken to 16 bits
   mrl_acq_mul #(
       .A_W(MANTISSA_W + 1),
       .B_W(MANTISSA_W + 1)
@@ -495,103 +805,243 @@ module mrl_acq_xcorr
   mrl_acq_mul #(
       .A_W(MANTISSA_W + 1),
       .B_W(MANTISSA_W + 1)
-  ) u_right (
+  ) u_leak (
       .i_clk    (i_clk),
       .i_a      (strong_mantissa_r),
-      .i_b      (leak_mantissa_r),
-      .o_product(right_product)
+      .i_b      (level_mantissa_r),
+      .o_product(leak_product)
+  );
+
+  mrl_acq_mul #(
+      .A_W(MANTISSA_W + 1),
+      .B_W(MANTISSA_W + 1)
+  ) u_floor (
+      .i_clk    (i_clk),
+      .i_a      (scale_mantissa_r),
+      .i_b      (floor_mantissa_r),
+      .o_product(floor_product)
   );
 
   mrl_acq_mul #(
       .A_W(2 * MANTISSA_W + 2),
       .B_W(MARGIN_W + 1)
-  ) u_margin (
+  ) u_leak_margin (
       .i_clk    (i_clk),
-      .i_a      (right_product),
+      .i_a      (leak_product),
       .i_b      ({1'b0, i_margin}),
-      .o_product(margin_product)
+      .o_product(leak_margin)
   );
+
+  mrl_acq_mul #(
+      .A_W(2 * MANTISSA_W + 2),
+      .B_W(MARGIN_W + 1)
+  ) u_floor_margin (
+      .i_clk    (i_clk),
+      .i_a      (floor_product),
+      .i_b      ({1'b0, i_margin}),
+      .o_product(floor_margin)
+  );
+
+  // First examined candidate that is not a leak, 4 when every one is
+  always_comb begin
+    chosen = 3'd4;
+    for (int k = CANDIDATES - 1; k >= 0; k--) begin
+      if (CANDIDATE_W'(k) <= last_r[head.prn] && !leak_r[k]) begin
+        chosen = 3'(k);
+      end
+    end
+  end
+
+  assign moved = chosen != 3'd4 && moved_cand.passed;
+  assign queue_pop = decide_r == D_COMPARE || decide_r == D_WRITE
+      || decide_r == D_IDLE && queue_count_r != '0 && head.marker && chosen == 3'd0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      check_r <= C_IDLE;
-      o_write <= 1'b0;
+      decide_r <= D_IDLE;
+      wait_r <= '0;
+      decide_word_r <= '0;
+      decide_pipe_r <= 1'b0;
+      leak_r <= '0;
     end else begin
-      o_write <= sweep_take && i_refined[scan_prn_r[1]];
-      case (check_r)
-        C_IDLE: begin
-          if (cell_pending_r && !cell_tag_r.scale) begin
-            check_r <= C_NORMALIZE;
+      decide_pipe_r <= decide_read;
+      case (decide_r)
+        D_IDLE: begin
+          if (queue_count_r != '0 && head.marker) begin
+            if (chosen == 3'd0) begin
+              leak_r <= '0;
+            end else begin
+              decide_r <= D_ENTRY;
+            end
+          end else if (queue_count_r != '0 && cell_pending_r) begin
+            decide_r <= D_NORMALIZE;
           end
         end
 
-        C_NORMALIZE: begin
-          if (peek_fresh_r[1]) begin
-            check_r <= C_PRODUCT;
-            wait_r  <= '0;
-          end
+        D_NORMALIZE: begin
+          decide_r <= D_PRODUCT;
+          wait_r   <= '0;
         end
 
-        C_PRODUCT, C_MARGIN: begin
+        D_PRODUCT: begin
           wait_r <= wait_r + 3'd1;
-          if (wait_r == 3'd2) begin
-            wait_r  <= '0;
-            check_r <= check_r == C_PRODUCT ? C_MARGIN : C_COMPARE;
+          if (wait_r == 3'(PRODUCT_CYCLES - 1)) begin
+            decide_r <= D_SHIFT;
           end
         end
 
-        C_COMPARE: begin
-          check_r <= C_WRITE;
-        end
+        D_SHIFT: decide_r <= D_ADD;
 
-        C_WRITE: begin
-          if (peek_fresh_r[1]) begin
-            o_write <= demote_r;
-            check_r <= C_IDLE;
+        D_ADD: decide_r <= D_COMPARE;
+
+        D_COMPARE: begin
+          decide_r <= D_IDLE;
+          if (left_wide_r <= right_wide_r) begin
+            leak_r[head.candidate] <= 1'b1;
           end
         end
 
-        default: check_r <= C_IDLE;
+        // Move to a weaker candidate or clear the detection
+        D_ENTRY: begin
+          if (decide_take) begin
+            decide_word_r <= '0;
+            decide_r <= chosen == 3'd4 ? D_WRITE : D_READ;
+          end
+        end
+
+        D_READ: begin
+          decide_word_r <= decide_word_r + WORD_INDEX_W'(1);
+          if (decide_word_r == WORD_INDEX_W'(CANDIDATE_WORDS - 1)) begin
+            decide_r <= D_FETCH;
+          end
+        end
+
+        D_FETCH: decide_r <= D_WRITE;
+
+        D_WRITE: begin
+          decide_r <= D_IDLE;
+          leak_r   <= '0;
+        end
+
+        default: decide_r <= D_IDLE;
       endcase
     end
   end
 
-  assign weak_norm   = normalize(i_peek.peak);
-  assign scale_norm  = normalize(scale_peak_r[cell_slot]);
-  assign strong_norm = normalize(strong_peak_r[cell_slot]);
-  assign leak_norm   = normalize(cell_peak_r);
+  always_ff @(posedge i_clk) begin
+    decide_read_word_r <= decide_word_r;
+    if (decide_pipe_r) begin
+      decide_line_r[decide_read_word_r*WORD_W+:WORD_W] <= i_cand_data;
+    end
+  end
+
+  // Normalize the five powers of the compare
+  logic [MANTISSA_W+SCALE_W-1:0] weak_norm;
+  logic [MANTISSA_W+SCALE_W-1:0] scale_norm;
+  logic [MANTISSA_W+SCALE_W-1:0] strong_norm;
+  logic [MANTISSA_W+SCALE_W-1:0] level_norm;
+  logic [MANTISSA_W+SCALE_W-1:0] floor_norm;
+
+  assign weak_norm   = normalize(head.peak);
+  assign scale_norm  = normalize(scale_peak_r[decide_slot]);
+  assign strong_norm = normalize(strong_peak_r[decide_slot]);
+  assign level_norm  = normalize(level_r);
+  assign floor_norm  = normalize(head.floor_level);
 
   always_ff @(posedge i_clk) begin
-    if (check_r == C_NORMALIZE && peek_fresh_r[1]) begin
+    if (decide_r == D_NORMALIZE) begin
       weak_mantissa_r <= {1'b0, weak_norm[SCALE_W+:MANTISSA_W]};
       scale_mantissa_r <= {1'b0, scale_norm[SCALE_W+:MANTISSA_W]};
       strong_mantissa_r <= {1'b0, strong_norm[SCALE_W+:MANTISSA_W]};
-      leak_mantissa_r <= {1'b0, leak_norm[SCALE_W+:MANTISSA_W]};
-      left_exponent_r <= SCALE_W'(i_peek.exponent) + SCALE_W'(scale_exponent_r[cell_slot])
+      level_mantissa_r <= {1'b0, level_norm[SCALE_W+:MANTISSA_W]};
+      floor_mantissa_r <= {1'b0, floor_norm[SCALE_W+:MANTISSA_W]};
+      left_exponent_r <= SCALE_W'(head.exponent) + SCALE_W'(scale_exponent_r[decide_slot])
           + weak_norm[SCALE_W-1:0] + scale_norm[SCALE_W-1:0];
-      right_exponent_r <= SCALE_W'(strong_exponent_r[cell_slot]) + SCALE_W'(cell_exponent_r)
-          + strong_norm[SCALE_W-1:0] + leak_norm[SCALE_W-1:0];
-      phase_match_r <= distance <= ACQ_INDEX_W'(2) || distance >= ACQ_INDEX_W'(ACQ_POINTS - 2);
+      leak_scale_r <= SCALE_W'(strong_exponent_r[decide_slot]) + SCALE_W'(leak_exponent_r)
+          + strong_norm[SCALE_W-1:0] + level_norm[SCALE_W-1:0];
+      floor_scale_r <= SCALE_W'(scale_exponent_r[decide_slot]) + SCALE_W'(head.exponent)
+          + scale_norm[SCALE_W-1:0] + floor_norm[SCALE_W-1:0];
     end
   end
 
-  // Demote when the level is within the margin of the prediction
+  // Align the three terms, then add and compare in separate cycles
   always_ff @(posedge i_clk) begin
-    if (check_r == C_COMPARE) begin
-      demote_r <= phase_match_r && at_most(WIDE_W'(left_product) << 4, left_exponent_r,
-                                           WIDE_W'(margin_product), right_exponent_r);
+    if (decide_r == D_SHIFT) begin
+      left_wide_r  <= WIDE_W'(left_product) << (left_exponent_r + SCALE_W'(4));
+      leak_wide_r  <= WIDE_W'(leak_margin) << leak_scale_r;
+      floor_wide_r <= WIDE_W'(floor_margin) << floor_scale_r;
+    end
+    if (decide_r == D_ADD) begin
+      right_wide_r <= leak_wide_r + floor_wide_r;
     end
   end
 
+  // Record a move
   always_ff @(posedge i_clk) begin
-    o_write_prn   <= sweep_take ? scan_prn_r[1] : cell_tag_r.prn;
-    o_write_entry <= i_peek;
-    if (sweep_take) begin
-      o_write_entry.refined <= 1'b1;
+    if (state_r == X_IDLE && i_start) begin
+      moved_r <= '0;
+    end else if (decide_r == D_WRITE && moved) begin
+      moved_r[head.prn] <= 1'b1;
+    end
+  end
+
+  // Count the drain before the sweep
+  assign drained = drain_count_r == 6'(DRAIN_CYCLES);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r != X_WAIT || !i_pipeline_idle || queue_count_r != '0
+        || cell_pending_r || decide_r != D_IDLE) begin
+      drain_count_r <= '0;
+    end else if (!drained) begin
+      drain_count_r <= drain_count_r + 6'd1;
+    end
+  end
+
+  // Table writes: the decision of a PRN, then refined in the sweep
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_write <= 1'b0;
     end else begin
-      o_write_entry.detected <= 1'b0;
-      o_write_entry.xcorr <= 1'b1;
+      o_write <= state_r == X_SWEEP && scan_take && i_refined[prn_r] && !moved_r[prn_r]
+          || decide_r == D_WRITE;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (decide_take) begin
+      o_write_entry <= i_peek;
+    end else if (state_r == X_SWEEP && scan_take) begin
+      o_write_prn <= prn_r;
+      o_write_entry <= i_peek;
+      o_write_entry.refined <= 1'b1;
+    end else if (decide_r == D_WRITE) begin
+      o_write_prn <= head.prn;
+      o_write_entry.xcorr <= 1'b1;
+      o_write_entry.detected <= moved;
+      if (moved) begin
+        o_write_entry.code_phase <= moved_cand.index;
+        o_write_entry.frequency <= moved_cand.frequency;
+        o_write_entry.bin <= moved_cand.bin;
+        o_write_entry.peak <= moved_cand.peak;
+        o_write_entry.second_peak <= moved_cand.second;
+        o_write_entry.peak_before <= moved_cand.peak_before;
+        o_write_entry.peak_after <= moved_cand.peak_after;
+        o_write_entry.exponent <= moved_cand.exponent;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_count_r <= (QUEUE_W + 1)'(QUEUE_DEPTH));
+
+  a_cell_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cell_pending_r && decide_r == D_IDLE |-> queue_count_r != '0 && !head.marker);
+
+  a_decision_reads_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_read |-> !guard_read);
+`endif
 
 endmodule
