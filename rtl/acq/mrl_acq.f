@@ -20,6 +20,7 @@ rtl/acq/mrl_acq_peak.sv
 rtl/acq/mrl_acq_power.sv
 rtl/acq/mrl_acq_results.sv
 rtl/acq/mrl_acq_cand.sv
+rtl/acq/mrl_acq_leak.sv
 rtl/acq/mrl_acq_xcorr.sv
 rtl/acq/mrl_acq_capture.sv
 rtl/acq/mrl_acq_decide.sv

@@ -801,6 +801,8 @@ module mrl_acq_ctrl
       assert (!(xcorr_busy && state_r != S_XCORR));
       assert (!(state_r == S_XCORR && xcorr_job_valid && !xcorr_job.code
           && !(code_issued_r && code_prn_r == xcorr_job.prn)));
+      assert (!(state_r == S_XCORR && u_xcorr.holds_code
+          && !(code_issued_r && code_prn_r == u_xcorr.held_code_prn)));
       cover (job_fire && !o_job.code && o_job.prn != '0);
     end
   end

@@ -43,13 +43,10 @@ module mrl_acq_xcorr
     output acq_result_t                        o_write_entry
 );
 
-  localparam int MANTISSA_W = 16;
   localparam int SCALE_W = 7;
   localparam int COMPARE_W = 128;
-  localparam int WIDE_W = 136;
   localparam int DRAIN_CYCLES = 32;
   localparam int LINE_CYCLES = 7;
-  localparam int PRODUCT_CYCLES = 5;
   localparam int QUEUE_DEPTH = 8;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int WORD_W = 64;
@@ -79,10 +76,7 @@ module mrl_acq_xcorr
 
   typedef enum logic [3:0] {
     D_IDLE,
-    D_NORMALIZE,
-    D_PRODUCT,
-    D_SHIFT,
-    D_ADD,
+    D_START,
     D_COMPARE,
     D_ENTRY,
     D_READ,
@@ -188,24 +182,8 @@ module mrl_acq_xcorr
   logic           [            EXPONENT_W-1:0] leak_exponent_r;
   logic           [            CANDIDATES-1:0] leak_r;
   logic           [             PRN_COUNT-1:0] moved_r;
-  logic signed    [              MANTISSA_W:0] weak_mantissa_r;
-  logic signed    [              MANTISSA_W:0] scale_mantissa_r;
-  logic signed    [              MANTISSA_W:0] strong_mantissa_r;
-  logic signed    [              MANTISSA_W:0] level_mantissa_r;
-  logic signed    [              MANTISSA_W:0] floor_mantissa_r;
-  logic           [               SCALE_W-1:0] left_exponent_r;
-  logic           [               SCALE_W-1:0] leak_scale_r;
-  logic           [               SCALE_W-1:0] floor_scale_r;
-  logic signed    [          2*MANTISSA_W+1:0] left_product;
-  logic signed    [          2*MANTISSA_W+1:0] leak_product;
-  logic signed    [          2*MANTISSA_W+1:0] floor_product;
-  logic signed    [ 2*MANTISSA_W+MARGIN_W+2:0] leak_margin;
-  logic signed    [ 2*MANTISSA_W+MARGIN_W+2:0] floor_margin;
-  logic           [                WIDE_W-1:0] left_wide_r;
-  logic           [                WIDE_W-1:0] leak_wide_r;
-  logic           [                WIDE_W-1:0] floor_wide_r;
-  logic           [                WIDE_W-1:0] right_wide_r;
-  logic           [                       2:0] wait_r;
+  logic                                        leak_done;
+  logic                                        leak_found;
   logic                                        decide_slot;
   logic           [                       2:0] chosen;
   logic                                        moved;
@@ -236,18 +214,6 @@ module mrl_acq_xcorr
       wide_b = wide_b << (b_exponent - a_exponent);
     end
     return wide_a > wide_b;
-  endfunction
-
-  // Keep the top 16 bits of a power and count the dropped bits
-  function automatic logic [MANTISSA_W+SCALE_W-1:0] normalize(logic [POWER_W-1:0] value);
-    logic [SCALE_W-1:0] drop;
-    drop = '0;
-    for (int bit_index = POWER_W - 1; bit_index >= MANTISSA_W; bit_index--) begin
-      if (value[bit_index] && drop == '0) begin
-        drop = SCALE_W'(bit_index - MANTISSA_W + 1);
-      end
-    end
-    return {MANTISSA_W'(value >> drop), drop};
   endfunction
 
 
@@ -415,8 +381,6 @@ module mrl_acq_xcorr
             prn_r <= prn_r + PRN_W'(1);
             if (last_prn) begin
               state_r <= X_GUARD_ENTRY;
-              slot_r <= 1'b0;
-              scale_code_r <= 1'b1;
             end
           end
         end
@@ -432,6 +396,8 @@ module mrl_acq_xcorr
               prn_r <= prn_r + PRN_W'(1);
               if (last_prn) begin
                 state_r <= X_SCALE;
+                slot_r <= 1'b0;
+                scale_code_r <= 1'b1;
               end
             end
           end
@@ -439,8 +405,10 @@ module mrl_acq_xcorr
 
         X_GUARD_TEST: begin
           if (candidate_r == CANDIDATE_W'(CANDIDATES - 1)) begin
-            prn_r   <= prn_r + PRN_W'(1);
+            prn_r <= prn_r + PRN_W'(1);
             state_r <= last_prn ? X_SCALE : X_GUARD_ENTRY;
+            slot_r <= 1'b0;
+            scale_code_r <= 1'b1;
           end else begin
             candidate_r <= candidate_r + CANDIDATE_W'(1);
             state_r <= X_GUARD_READ;
@@ -773,7 +741,7 @@ module mrl_acq_xcorr
       cell_pending_r <= 1'b0;
     end else if (i_cell_valid && !i_cell_tag.scale) begin
       cell_pending_r <= 1'b1;
-    end else if (decide_r == D_NORMALIZE) begin
+    end else if (decide_r == D_START) begin
       cell_pending_r <= 1'b0;
     end
   end
@@ -789,57 +757,25 @@ module mrl_acq_xcorr
     end
   end
 
-  // Leak when 16 P_c S_q <= M (P_q L + S_q floor), on 16-bit mantissas and computed exactly
+  // Leak when 16 P_c S_q <= M (P_q L + S_q floor), computed exactly
   assign decide_slot = head.slot;
 
-  mrl_acq_mul #(
-      .A_W(MANTISSA_W + 1),
-      .B_W(MANTISSA_W + 1)
-  ) u_left (
-      .i_clk    (i_clk),
-      .i_a      (weak_mantissa_r),
-      .i_b      (scale_mantissa_r),
-      .o_product(left_product)
-  );
-
-  mrl_acq_mul #(
-      .A_W(MANTISSA_W + 1),
-      .B_W(MANTISSA_W + 1)
-  ) u_leak (
-      .i_clk    (i_clk),
-      .i_a      (strong_mantissa_r),
-      .i_b      (level_mantissa_r),
-      .o_product(leak_product)
-  );
-
-  mrl_acq_mul #(
-      .A_W(MANTISSA_W + 1),
-      .B_W(MANTISSA_W + 1)
-  ) u_floor (
-      .i_clk    (i_clk),
-      .i_a      (scale_mantissa_r),
-      .i_b      (floor_mantissa_r),
-      .o_product(floor_product)
-  );
-
-  mrl_acq_mul #(
-      .A_W(2 * MANTISSA_W + 2),
-      .B_W(MARGIN_W + 1)
-  ) u_leak_margin (
-      .i_clk    (i_clk),
-      .i_a      (leak_product),
-      .i_b      ({1'b0, i_margin}),
-      .o_product(leak_margin)
-  );
-
-  mrl_acq_mul #(
-      .A_W(2 * MANTISSA_W + 2),
-      .B_W(MARGIN_W + 1)
-  ) u_floor_margin (
-      .i_clk    (i_clk),
-      .i_a      (floor_product),
-      .i_b      ({1'b0, i_margin}),
-      .o_product(floor_margin)
+  mrl_acq_leak u_leak (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (decide_r == D_START),
+      .i_margin         (i_margin),
+      .i_weak           (head.peak),
+      .i_weak_exponent  (head.exponent),
+      .i_floor          (head.floor_level),
+      .i_strong         (strong_peak_r[decide_slot]),
+      .i_strong_exponent(strong_exponent_r[decide_slot]),
+      .i_scale          (scale_peak_r[decide_slot]),
+      .i_scale_exponent (scale_exponent_r[decide_slot]),
+      .i_level          (level_r),
+      .i_level_exponent (leak_exponent_r),
+      .o_done           (leak_done),
+      .o_leak           (leak_found)
   );
 
   // First examined candidate that is not a leak, 4 when every one is
@@ -853,13 +789,12 @@ module mrl_acq_xcorr
   end
 
   assign moved = chosen != 3'd4 && moved_cand.passed;
-  assign queue_pop = decide_r == D_COMPARE || decide_r == D_WRITE
+  assign queue_pop = decide_r == D_COMPARE && leak_done || decide_r == D_WRITE
       || decide_r == D_IDLE && queue_count_r != '0 && head.marker && chosen == 3'd0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decide_r <= D_IDLE;
-      wait_r <= '0;
       decide_word_r <= '0;
       decide_pipe_r <= 1'b0;
       leak_r <= '0;
@@ -874,30 +809,18 @@ module mrl_acq_xcorr
               decide_r <= D_ENTRY;
             end
           end else if (queue_count_r != '0 && cell_pending_r) begin
-            decide_r <= D_NORMALIZE;
+            decide_r <= D_START;
           end
         end
 
-        D_NORMALIZE: begin
-          decide_r <= D_PRODUCT;
-          wait_r   <= '0;
-        end
-
-        D_PRODUCT: begin
-          wait_r <= wait_r + 3'd1;
-          if (wait_r == 3'(PRODUCT_CYCLES - 1)) begin
-            decide_r <= D_SHIFT;
-          end
-        end
-
-        D_SHIFT: decide_r <= D_ADD;
-
-        D_ADD: decide_r <= D_COMPARE;
+        D_START: decide_r <= D_COMPARE;
 
         D_COMPARE: begin
-          decide_r <= D_IDLE;
-          if (left_wide_r <= right_wide_r) begin
-            leak_r[head.candidate] <= 1'b1;
+          if (leak_done) begin
+            decide_r <= D_IDLE;
+            if (leak_found) begin
+              leak_r[head.candidate] <= 1'b1;
+            end
           end
         end
 
@@ -932,47 +855,6 @@ module mrl_acq_xcorr
     decide_read_word_r <= decide_word_r;
     if (decide_pipe_r) begin
       decide_line_r[decide_read_word_r*WORD_W+:WORD_W] <= i_cand_data;
-    end
-  end
-
-  // Normalize the five powers of the compare
-  logic [MANTISSA_W+SCALE_W-1:0] weak_norm;
-  logic [MANTISSA_W+SCALE_W-1:0] scale_norm;
-  logic [MANTISSA_W+SCALE_W-1:0] strong_norm;
-  logic [MANTISSA_W+SCALE_W-1:0] level_norm;
-  logic [MANTISSA_W+SCALE_W-1:0] floor_norm;
-
-  assign weak_norm   = normalize(head.peak);
-  assign scale_norm  = normalize(scale_peak_r[decide_slot]);
-  assign strong_norm = normalize(strong_peak_r[decide_slot]);
-  assign level_norm  = normalize(level_r);
-  assign floor_norm  = normalize(head.floor_level);
-
-  always_ff @(posedge i_clk) begin
-    if (decide_r == D_NORMALIZE) begin
-      weak_mantissa_r <= {1'b0, weak_norm[SCALE_W+:MANTISSA_W]};
-      scale_mantissa_r <= {1'b0, scale_norm[SCALE_W+:MANTISSA_W]};
-      strong_mantissa_r <= {1'b0, strong_norm[SCALE_W+:MANTISSA_W]};
-      level_mantissa_r <= {1'b0, level_norm[SCALE_W+:MANTISSA_W]};
-      floor_mantissa_r <= {1'b0, floor_norm[SCALE_W+:MANTISSA_W]};
-      left_exponent_r <= SCALE_W'(head.exponent) + SCALE_W'(scale_exponent_r[decide_slot])
-          + weak_norm[SCALE_W-1:0] + scale_norm[SCALE_W-1:0];
-      leak_scale_r <= SCALE_W'(strong_exponent_r[decide_slot]) + SCALE_W'(leak_exponent_r)
-          + strong_norm[SCALE_W-1:0] + level_norm[SCALE_W-1:0];
-      floor_scale_r <= SCALE_W'(scale_exponent_r[decide_slot]) + SCALE_W'(head.exponent)
-          + scale_norm[SCALE_W-1:0] + floor_norm[SCALE_W-1:0];
-    end
-  end
-
-  // Align the three terms, then add and compare in separate cycles
-  always_ff @(posedge i_clk) begin
-    if (decide_r == D_SHIFT) begin
-      left_wide_r  <= WIDE_W'(left_product) << (left_exponent_r + SCALE_W'(4));
-      leak_wide_r  <= WIDE_W'(leak_margin) << leak_scale_r;
-      floor_wide_r <= WIDE_W'(floor_margin) << floor_scale_r;
-    end
-    if (decide_r == D_ADD) begin
-      right_wide_r <= leak_wide_r + floor_wide_r;
     end
   end
 
@@ -1030,6 +912,16 @@ module mrl_acq_xcorr
       end
     end
   end
+
+`ifdef FORMAL
+  // Code job that the pending cell jobs rely on, for the job order proof
+  logic             holds_code;
+  logic [PRN_W-1:0] held_code_prn;
+
+  assign holds_code = state_r == X_SCALE && !scale_code_r || code_issued_r && state_r inside {
+      X_ENTRY, X_READ, X_FETCH, X_LOAD, X_CHECK, X_PLAN, X_LINE, X_ISSUE};
+  assign held_code_prn = state_r == X_SCALE ? strong_prn_r[slot_r] : prn_r;
+`endif
 
 `ifndef SYNTHESIS
   a_queue_bound :
