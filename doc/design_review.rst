@@ -71,8 +71,9 @@ Plan review
      - high
      - The leak is predicted by correlating a clean replica of the strong PRN with the weak PRN's code,
        and the candidate is demoted only when code phase and level match the prediction.
-     - ``acq.strong_xcorr``, ``acq.strong_with_weak`` and their 1 ms variants (fail, see the known
-       issues)
+     - ``acq.strong_xcorr``, ``acq.strong_with_weak``, ``acq.strong_xcorr_1ms``,
+       ``acq.cold_timing_check``, and ``acq.strong_with_weak_1ms`` (fails in the model too, see the
+       known issues)
    * - The 128-entry FFT delay line named a dual-port macro that does not exist.
      - medium
      - A 256 x 32 dual-port macro with 128 entries used.
@@ -237,6 +238,7 @@ fixed at its cause unless the last column says it is open.
        frequency difference moved toward the nearest line by the strong PRN's frequency uncertainty,
        reads the prediction at the candidate's own code phase within one sample, and adds the
        cell's floor to it. Each PRN keeps four candidate cells and reports the first that is not a
-       leak. The model follows it, and the RTL does not yet.
+       leak. The model and the RTL follow it and agree in every entry of these tests.
      - ``acq.strong_xcorr``, ``acq.strong_with_weak``, ``acq.strong_xcorr_1ms``,
-       ``acq.strong_with_weak_1ms`` (fail, see the known issues)
+       ``acq.cold_timing_check``, and ``acq.strong_with_weak_1ms`` (fails in the model too, see the
+       known issues)

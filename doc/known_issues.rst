@@ -20,36 +20,14 @@ Failing tests
        matches the reference model bit for bit. The spread of the five-sum estimator is about 8.9 Hz
        at this level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed
        gives 94 (RMS error 9.5 Hz).
-   * - ``acq.strong_xcorr``
-     - The RTL still runs the earlier check, which takes each PRN's best cell only, compares the
-       position of the largest predicted leak with the observed peak and builds the replica at code
-       phase 0. The leak on PRN 14 is reported. The model follows the specification, and its
-       entries meet the test, so 4 entries differ from the RTL. The test sets the margin to 128
-       (64 before), which the specification requires at N = 1. With 64 the model reports noise peaks
-       on PRNs 9 and 12 that lie behind three leaks each.
    * - ``coverage.cover_points``
      - 16 of the test plan's 22 cover points are not measured, because they need cover properties or
        covergroups in the top-level bench. The other 6 map to RTL branch arms and are hit.
-   * - ``acq.strong_with_weak``
-     - The RTL still runs the earlier check (see ``acq.strong_xcorr``). The best cell of PRN 13 is a
-       leak of PRN 2 at 1,100 Hz, and the satellite at 40 dB-Hz is not reported. In the model it is
-       the fourth candidate (code phase 1,857, −300 Hz), behind three leaks, and it is reported, so
-       4 entries differ from the RTL.
-   * - ``acq.strong_xcorr_1ms``
-     - The RTL still runs the earlier check (see ``acq.strong_xcorr``). The leaks on PRNs 7 and 23
-       are reported. With the replica at the strong PRN's code phase, the model predicts both at
-       their observed code phase and demotes them, so 2 entries differ from the RTL.
    * - ``acq.strong_with_weak_1ms``
      - Fails in the model too. The satellite on PRN 13 at 42 dB-Hz, 20 dB below PRN 2, is not
        detected, because at T = 1 ms the leak of PRN 2 on its own line reaches the weak satellite's
        cell (370 Hz away) and raises that cell's second peak, so no candidate of PRN 13 passes the
-       ratio test and the check never examines it. The RTL also reports the leaks on PRNs 23 and 31,
-       which the model demotes (2 entries differ).
-   * - ``acq.cold_timing_check``
-     - The RTL still runs the earlier check (see ``acq.strong_xcorr``) and reports the leaks of the
-       60 dB-Hz satellite on PRN 8, which the model demotes. The model also flags the best cells of
-       PRNs 15, 17 and 26 as leaks, so 4 entries differ. The time limits hold (see the cold
-       search under the targets below).
+       ratio test and the check never examines it. The RTL matches the model in every entry.
 
 Mutants
 -------
@@ -74,11 +52,6 @@ limit of two waivers. The others need a new test or an equivalence proof.
    * - ``mutants.7``
      - Survives ``e2e.*``. The reset value of the snapshot word slot is replaced at every capture
        start, so it is likely equivalent, but no proof has been run.
-   * - ``mutants.16``
-     - Survives ``acq.*``, and no test can kill it. The saturated branch needs the right exponent to
-       exceed the left one by more than 96, but each is the sum of two 5-bit exponents and two
-       mantissa shifts of at most 16, so the difference is at most 94. The line goes away with the
-       exact compare of the new check, which the RTL does not have yet.
    * - ``mutants.19``
      - Survives ``fft.*``. The reset value of the transform direction is replaced by the first point
        of every transform, so it is likely equivalent, but no proof has been run.
@@ -102,11 +75,9 @@ Missed or unmeasured targets
    * - Cold search within 40 ms after the snapshot
      - Met at 35.59 ms with 8 detected PRNs and the cross-correlation check off (``acq.cold_timing``).
        With twelve satellites, one of them at 60 dB-Hz, 11 PRNs detected and the check on
-       (``acq.cold_timing_check``), the RTL takes 36.12 ms with its earlier check. The check of the
-       specification is not in the RTL, so its time is not measured. In the model that search needs
-       1,448 forward transforms, 36.24 ms at 2,048 cycles each before fill and drain (about 0.15 ms
-       in ``acq.cold_timing``). A search with all 32 PRNs detected is not measured. The figures are
-       from ``make test-acq`` at seed 1. A run of this test alone gives slightly different ones,
+       (``acq.cold_timing_check``), the RTL takes 36.67 ms. In the model that search needs 1,453
+       forward transforms, 36.36 ms at 2,048 cycles each before fill and drain. A search with all
+       32 PRNs detected is not measured. The figures are from ``make test-acq`` at seed 1. A run of this test alone gives slightly different ones,
        because the capture start index depends on the tests before it.
    * - Timing at 81.84 MHz, slow corner
      - Not met. After pre-placement buffering, 18 endpoints in the acquisition drift multiplier fail
@@ -201,10 +172,15 @@ Weaknesses and untested paths
        its own captures, so the strong PRN's code phase and a weak candidate's code phase refer to
        different captures (up to about 1.6 samples of code drift over 0.3 s at the largest code
        Doppler, beyond the one sample that the check covers).
-   * - Cross-correlation check in the RTL
-     - Not built. ``mrl_acq_xcorr`` still runs the earlier rule, so the RTL differs from the model
-       wherever the check demotes a PRN or moves it to another candidate. The parts it lacks are
-       listed in the acquisition unit description.
+   * - Timing of the leak decision
+     - ``mrl_acq_leak`` aligns three terms in 136 bits, then adds and compares them in separate
+       cycles. ``make synth-acq`` has not been run on it, so its slack at 81.84 MHz is not known.
+   * - Abort during the cross-correlation check
+     - PRNs decided before the abort keep their new entries, and no entry is marked refined. No test
+       aborts a search in this step.
+   * - Entry floors of the check
+     - ``mrl_acq_decide`` keeps the floor of every entry in 32 registers of 32 bits, which is the
+       1,024-bit limit for flops.
    * - Cross-correlation candidates
      - A PRN keeps four candidate cells. A strong satellite leaks on every 1 kHz line of the grid, so
        a weak satellite behind four or more stronger leaks of its own PRN is lost. In

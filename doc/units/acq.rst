@@ -19,7 +19,9 @@ Module                   Function
 ``mrl_acq_ctrl``         Search sequencer: capture and read lock, job issue, phase 2, status
 ``mrl_acq_capture``      Capture start index, long-integration captures and code drift
 ``mrl_acq_decide``       Cell decisions: best cell, ratio test, table write, drain count
-``mrl_acq_xcorr``        Cross-correlation check: strong PRNs, replica cells, demotion
+``mrl_acq_xcorr``        Cross-correlation check: strong PRNs, replica cells, leak decisions
+``mrl_acq_leak``         Exact leak compare of the check
+``mrl_acq_cand``         Candidate list of phase 1 and its SRAM
 ``mrl_acq_feed``         Snapshot reads, carrier wipe and fold, code replica, forward input
 ``mrl_acq_code_gen``     G1 and G2 at 2.048 Msps
 ``mrl_acq_replica_gen``  Eight replica samples a cycle in place of a snapshot word
@@ -81,25 +83,6 @@ requests the capture, waits for the grant, issues the blocks of that capture and
 lock once the pipeline is empty. The code drift offset of the capture travels in the tag, and
 the power stage adds it to every accumulator address.
 
-The cross-correlation check is a separate sequencer, ``mrl_acq_xcorr``, that takes over the job
-port and the table ports while ``mrl_acq_ctrl`` waits in its check state. It scans the table twice
-(strongest two PRNs, then the guard test per PRN), issues the scale and leak cells, decides each
-leak cell with 16-bit mantissas and two-stage products, and finally marks the entries refined.
-
-This sequencer still runs the earlier rule, which takes the best cell of each PRN, builds the
-replica at code phase 0 and compares the position of the largest predicted leak with the observed
-peak. The check of the specification needs these parts, none of which is built yet:
-
-* a candidate list of four cells for the PRN being searched, filled from the decided cells of
-  phase 1 and written to SRAM at the end of the PRN (three candidates beyond the entry, about 220
-  bits each, for 32 PRNs fit a 1P 512x64 macro at four words a candidate),
-* the floor of every decided cell, summed from the power stream beside the peak list,
-* a start of the replica generator at the strong PRN's code phase, which means stepping G1 and G2
-  ahead by up to 1,022 chips before the first group,
-* the frequency of each leak cell moved toward the nearest line, and a capture of the three sums
-  around the candidate's code phase from the power stream of that cell,
-* the exact compare of the decision and the walk over the examined candidates.
-
 The sequencer issues one job per transform to the feeder. The tag of a job (kind, PRN, bin,
 frequency, block flags and, later, the pre-shift) travels through two tag queues beside the
 engines and reaches the power stage with the data. Cell results arrive at most once per 2,048
@@ -107,6 +90,47 @@ cycles and are decided by a small state machine: a strict comparison of exponent
 two-stage product for the ratio test, and one table write per PRN and phase. The sequencer counts
 cells from issue to decision, and a phase ends when that count is zero and the engines have
 drained (the engines are flushed only between transforms).
+
+Cross-correlation check
+-----------------------
+
+``mrl_acq_cand`` keeps the candidate list of the PRN being searched in phase 1. Each decided phase 1
+cell gets its own ratio test (a two-stage product), is compared with the listed cells for code phase
+and strength, and the list is rebuilt in one cycle. After the last cell of the PRN, candidates 1 to
+3 are written to one ``mrl_ram_1p`` of 512 x 64 (a 1P 512x64 macro), four words each. Empty places
+are written as zeros, so they never pass the ratio test. Candidate 0 is not stored, because the
+check takes it from the entry. The floor of a cell is summed in ``mrl_acq_power`` over the final
+sums of its last block, and ``mrl_acq_decide`` keeps the floor of every entry's kept cell in 32
+registers of 32 bits.
+
+The check is a separate sequencer, ``mrl_acq_xcorr``, that takes over the job port and the table
+ports while ``mrl_acq_ctrl`` waits in its check state. It runs these steps.
+
+1. A scan of the table finds q1 and q2.
+2. A second scan reads every valid entry and word 0 of its candidates 1 to 3 (peak, exponent and
+   ratio flag). It records the last candidate that passes the ratio test and whether any examined
+   candidate is checked. When none is, no cell runs.
+3. The code spectrum and scale cell of q1, then of q2, are issued.
+4. The walk visits every PRN with examined candidates in increasing order. For each candidate it
+   reads words 0 and 1, applies the guard test against q1 and q2 as they stand, computes the
+   replica frequency with two two-stage products (line number and line frequency) and issues a leak
+   cell. The code job of the PRN goes ahead of its first leak cell.
+5. After a drain of 32 idle cycles, a last scan sets ``refined`` where phase 2 finished and the
+   entry did not move.
+
+A leak cell carries the strong PRN's code phase (``seek``) and the candidate's code phase
+(``probe``) in its tag. The replica generator steps G1 and G2 by up to eight chips a cycle to reach
+the start, so the feeder can hold a leak cell for up to 128 cycles. The power stage keeps the
+largest of the three final sums around ``probe``.
+
+Every leak cell enters an eight-entry queue with the candidate's peak, exponent and floor, and a
+marker follows the last cell of each PRN. ``mrl_acq_leak`` decides a leak cell in 8 cycles. It
+normalizes the five powers to 16-bit mantissas, forms three mantissa products and two margin
+products in two-stage multipliers, and aligns the three terms in 136 bits before the add and the
+compare, because the largest exponent sum is 94. A marker decides its PRN. The first examined candidate that is not a leak either leaves the
+entry as it is, or moves it (four RAM words are read), or clears ``detected``. A move of q2 changes
+the entry that later PRNs are checked against, so the walk holds every PRN after q2 until the marker
+of q2 has been decided.
 
 Result table
 ------------
@@ -123,16 +147,16 @@ User        What it keeps
 register    the entry on ``o_result``
 handover    the entry on ``o_ffe_result``, sharing a register read of the same PRN
 peek        the entry named by the decision stage or the cross-correlation check
-issue       the frequency of the PRN being issued in phase 2, the new measurement and the check
+issue       the frequency of the PRN being issued in phase 2 and in the new measurement
 =========== ===================================================================================
 
 Each user also takes every write to its PRN directly from the write port, so it never shows stale
 data and the RAM is never asked to read the word it writes in the same cycle. The peek user is
 registered after the RAM, because the 2P macro needs about 5.3 ns from clock to output at the slow
 corner and the check compares the entry at once. It therefore shows an entry two cycles after the
-entry is named. The check scans the table one PRN a cycle through the peek user and holds its scan
-in a cycle when ``o_peek_ready`` is low. The decision stage waits for ``o_peek_fresh``, and a job that needs the issue frequency waits
-for ``o_issue_ready``. A lost cycle therefore changes only the timing of a search, never its results.
+entry is named. The check names one PRN at a time and takes the entry once ``o_peek_fresh`` shows
+it for that PRN. The decision stage waits for ``o_peek_fresh``, and a job that needs the issue
+frequency waits for ``o_issue_ready``. A lost cycle therefore changes only the timing of a search, never its results.
 
 Assertions and proofs
 ---------------------
@@ -154,7 +178,9 @@ Job                              Property
                                  with no other code job between. Proved by k-induction (depth 6).
 ================================ =============================================================
 
-The code buffer proof covers the order of jobs. The step from job order to buffer contents
+The ``code_order`` job includes the cross-correlation check. Its candidate SRAM is read through a
+port stub of the macro, so the words it returns are free, and an added invariant ties each pending
+job of the check to the code job it follows. The code buffer proof covers the order of jobs. The step from job order to buffer contents
 (order kept by the tag queues and the engines) is checked in simulation by the
 ``a_code_owned`` assertion, not proved.
 
@@ -168,7 +194,9 @@ finishes when the last sample of the 1 ms capture has arrived, the search ended 
 (35.9 ms) after the start, which is 34.9 ms after the snapshot.
 With 12 detected PRNs, phase 2 adds 60 transforms (1.5 ms) and the check up to about 34 more
 (0.9 ms), which leaves less than 1 ms of the 40 ms target. Without sub-bins the same search took
-1,479,316 cycles (18.1 ms).
+1,479,316 cycles (18.1 ms). With twelve satellites, one of them at 60 dB-Hz, and the check on,
+``acq.cold_timing_check`` in ``make test-acq`` measures 3,001,428 cycles (36.67 ms) after the
+snapshot.
 
 Verification done
 -----------------
@@ -181,9 +209,8 @@ with both pre-shifts), T = 10 ms with 20 sub-bins and phase 2, and T = 1 ms with
 of the cross-correlation check. It used the transforms produced by ``mrl_fft``, so it does not
 check the transform arithmetic itself. A full 32-PRN search detected the two stronger of four
 synthetic satellites at their code phases and bins, and an abort after 6 PRNs kept 6 valid
-unrefined entries. With one strong satellite, N = 10, the ratio set to 1 so that every PRN passed,
-G = 3 and a margin of 4, the check demoted exactly the two PRNs whose peaks sat within 2 samples of
-the predicted leak. No run has yet shown the check on a real leak that passes a normal ratio test. A long
+unrefined entries. The replica cells of these runs belong to the earlier check, which the
+check of the specification has replaced. A long
 integration of 30 blocks of 1 ms over three captures (one PRN, one bin, a carrier of 100 kHz so
 that the code drifts by 1.4 samples per capture) detected the PRN at its code phase with a
 peak 23 times the second peak. With the code Doppler removed from the signal, or reversed, the
@@ -192,15 +219,17 @@ size. A random regression of 18 runs over T, N (including long integrations on o
 step, span, PRNs, phase 2 and the check matched the Python model for every datapath value and
 every result entry. A long search with phase 2 ran 18 captures (3 for the cell, 12 for phase 2 and
 3 for the new measurement), and the entry took the start index of the last measurement.
-The unit bench written from the interface section is separate work.
+The unit bench (``make test-acq``) compares every result entry with its reference model. The
+check's tests (``acq.strong_xcorr``, ``acq.strong_with_weak``, their 1 ms variants and
+``acq.cold_timing_check``) match it in every entry, and ``acq.exact_random`` runs the check with
+random settings. No test aborts a search during the check.
 
 Limitations
 -----------
 
 * Long integrations were run only with one bin and one PRN (three captures, with and without
   consistent code Doppler), not over a full grid.
-* The level test of the check compares the observed peak, which includes the mean noise power of
-  the N sums, with a noise-free prediction. With N > 1 a real leak can exceed a margin of 2, so a
-  margin near 4 was needed in the scratch run.
+* The 136-bit alignment, add and compare of the leak decision have not been through synthesis, so
+  their timing at 81.84 MHz is not known.
 * The sub-bins double the cold search time (see the budget above).
 * An abort lets the block being read and one queued block finish.
