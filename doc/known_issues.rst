@@ -172,9 +172,13 @@ Weaknesses and untested paths
        its own captures, so the strong PRN's code phase and a weak candidate's code phase refer to
        different captures (up to about 1.6 samples of code drift over 0.3 s at the largest code
        Doppler, beyond the one sample that the check covers).
-   * - Timing of the leak decision
-     - ``mrl_acq_leak`` aligns three terms in 136 bits, then adds and compares them in separate
-       cycles. ``make synth-acq`` has not been run on it, so its slack at 81.84 MHz is not known.
+   * - Area of the cross-correlation check
+     - ``make synth-acq`` gives 311,231 cells, 25,377 flops and 7.47 mm² for ``mrl_acq`` with the
+       check, against 261,835 cells, 19,831 flops and 6.56 mm² with the earlier check (Synthesis and
+       timing, section on the acquisition engine alone). Setup is met at the slow corner after
+       buffering (worst slack 2.974 ns), and hold at the macro inputs fails before clock tree
+       synthesis as before. Placed timing does not exist. No part of the check has been reduced for
+       area yet.
    * - Abort during the cross-correlation check
      - PRNs decided before the abort keep their new entries, and no entry is marked refined. No test
        aborts a search in this step.
