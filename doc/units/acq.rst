@@ -229,8 +229,5 @@ Limitations
 
 * Long integrations were run only with one bin and one PRN (three captures, with and without
   consistent code Doppler), not over a full grid.
-* ``make synth-acq`` with the check gives 311,231 cells, 25,377 flops and 7.47 mm², and setup is
-  met at the slow corner after buffering (worst slack 2.974 ns, no endpoint of the check among the
-  20 worst). No placed timing exists.
 * The sub-bins double the cold search time (see the budget above).
 * An abort lets the block being read and one queued block finish.
