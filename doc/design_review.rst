@@ -71,7 +71,9 @@ Plan review
      - high
      - The leak is predicted by correlating a clean replica of the strong PRN with the weak PRN's code,
        and the candidate is demoted only when code phase and level match the prediction.
-     - ``acq.strong_xcorr`` and ``acq.strong_with_weak`` (both fail, see the known issues)
+     - ``acq.strong_xcorr``, ``acq.strong_with_weak``, ``acq.strong_xcorr_1ms``,
+       ``acq.cold_timing_check``, and ``acq.strong_with_weak_1ms`` (fails in the model too, see the
+       known issues)
    * - The 128-entry FFT delay line named a dual-port macro that does not exist.
      - medium
      - A 256 x 32 dual-port macro with 128 entries used.
@@ -260,12 +262,6 @@ fixed at its cause unless the last column says it is open.
        register. Reads take the RAM before the engine, with a fixed latency of one cycle.
      - ``make test-loop`` (every answer checked against the model, half of the reads aimed at the
        channel in service)
-   * - The cross-correlation check predicts the leak from a clean replica at exactly the frequency
-       difference, which misses the observed leak at 10 ms coherent time, and a weak satellite's best
-       cell can be a strong satellite's leak.
-     - high
-     - Open, listed in the known issues.
-     - ``acq.strong_xcorr``, ``acq.strong_with_weak``
    * - A weak handover's ``CMD_IDLE`` carried no run tag. When its commit fell in the strobe cycle that
        applied a firmware idle, the channel took it as current, and it won over the firmware start of
        a new run sent in the same cycle, so the new run never started. In the correlator alone, an
@@ -287,3 +283,25 @@ fixed at its cause unless the last column says it is open.
        matched weight, and scaling it by 8/7 would not gain. The specification budgets its cost at
        0.01 dB against that scaling, and the measured worst case is 0.0017 dB.
      - ``fe.resampler_loss``
+   * - At T = 10 ms the check put the leak of PRN 2 into PRN 14 at code phase 900 and the observed
+       leak lay at 1,307. The leak of two 1 ms codes lies on lines 1 kHz apart, and the code-phase
+       profile of one line has several maxima of nearly equal level. The observed code phase holds
+       0.82 of the predicted maximum (model trace of ``acq.strong_xcorr`` in ``make test-acq``), so
+       a small difference decides which maximum wins, and comparing the positions of the two maxima
+       fails. In a floating-point correlation run outside the bench, moving PRN 2 from 846.33 to a
+       whole-sample code phase put the two maxima together. A frequency error of a few hertz is not the cause,
+       since one line's profile does not move with it. The replica was also built at code phase 0
+       and shifted after the correlation, which is wrong off a line because the wipe is not
+       periodic within the block. At T = 1 ms the RTL keeps the leaks on PRNs 7 and 23 (2.6 and
+       3.5 kHz from PRN 2), while the model, with the replica at PRN 2's code phase, puts both
+       predicted maxima exactly at the observed code phases (``acq.strong_xcorr_1ms``). Finally a
+       leak could take a weak satellite's best cell before the check.
+     - high
+     - The specification now starts the replica at the strong PRN's code phase, runs it at the
+       frequency difference moved toward the nearest line by the strong PRN's frequency uncertainty,
+       reads the prediction at the candidate's own code phase within one sample, and adds the
+       cell's floor to it. Each PRN keeps four candidate cells and reports the first that is not a
+       leak. The model and the RTL follow it and agree in every entry of these tests.
+     - ``acq.strong_xcorr``, ``acq.strong_with_weak``, ``acq.strong_xcorr_1ms``,
+       ``acq.cold_timing_check``, and ``acq.strong_with_weak_1ms`` (fails in the model too, see the
+       known issues)

@@ -23,16 +23,11 @@ Failing tests
        after the start is at least 0.997. The spread of the five-sum estimator is about 8.9 Hz at this
        level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed gives 94
        (RMS error 9.5 Hz).
-   * - ``acq.strong_xcorr``
-     - A 60 dB-Hz satellite leaks into PRN 14, which is reported (PRN 15 as well, since the check and
-       the table reads take a few more cycles and the snapshot starts on another sample). The cross-correlation check
-       predicts the leak from a clean replica at exactly the frequency difference, and at T = 10 ms
-       the leak's code phase moves with a few hertz of frequency error, so the prediction lands 407
-       samples from the observed leak and the PRN is not demoted.
-   * - ``acq.strong_with_weak``
-     - A 40 dB-Hz satellite 20 dB below a strong one is hidden, because its best cell is chosen before
-       the cross-correlation check and a leak of the strong satellite near 1 kHz wins it. Leak-only
-       PRNs 9 and 22 are reported.
+   * - ``acq.strong_with_weak_1ms``
+     - Fails in the model too. The satellite on PRN 13 at 42 dB-Hz, 20 dB below PRN 2, is not
+       detected, because at T = 1 ms the leak of PRN 2 on its own line reaches the weak satellite's
+       cell (370 Hz away) and raises that cell's second peak, so no candidate of PRN 13 passes the
+       ratio test and the check never examines it. The RTL matches the model in every entry.
 
 Mutants
 -------
@@ -57,9 +52,6 @@ limit of two waivers. The others need a new test or an equivalence proof.
    * - ``mutants.7``
      - Survives ``e2e.*``. The reset value of the snapshot word slot is replaced at every capture
        start, so it is likely equivalent, but no proof has been run.
-   * - ``mutants.16``
-     - Survives ``acq.*``. The saturated branch of the exponent-aligned compare in the
-       cross-correlation check is reached only with exponents far apart, which no test produces.
    * - ``mutants.19``
      - Survives ``fft.*``. The reset value of the transform direction is replaced by the first point
        of every transform. Before that it reaches only flush points, whose direction tags and data
@@ -81,8 +73,11 @@ Missed or unmeasured targets
        handovers at 47 to 50 dB-Hz within 17 Hz.
    * - Cold search within 40 ms after the snapshot
      - Met at 35.59 ms with 8 detected PRNs and the cross-correlation check off (``acq.cold_timing``).
-       Sub-bins double the cells at 1 ms and 1 kHz steps, so with all 32 PRNs detected and the check
-       on, the search may pass 40 ms. That case is not measured.
+       With twelve satellites, one of them at 60 dB-Hz, 11 PRNs detected and the check on
+       (``acq.cold_timing_check``), the RTL takes 36.67 ms. In the model that search needs 1,453
+       forward transforms, 36.36 ms at 2,048 cycles each before fill and drain. A search with all
+       32 PRNs detected is not measured. The figures are from ``make test-acq`` at seed 1. A run of this test alone gives slightly different ones,
+       because the capture start index depends on the tests before it.
    * - Timing at 81.84 MHz, slow corner
      - Not met. After pre-placement buffering, 18 endpoints in the acquisition drift multiplier fail
        by up to 0.762 ns. No placed timing exists. The three steps of ``make synth`` were run one by
@@ -152,8 +147,9 @@ Weaknesses and untested paths
    * - Item
      - Reason
    * - Cross-correlation level test
-     - The observed peak includes the noise mean of N sums while the prediction is noise-free, so with
-       N above 1 a large margin is needed.
+     - The RTL compares the observed peak with the noise-free prediction alone, so with N above 1 a
+       large margin is needed. The specification adds the cell's floor to the prediction, and the
+       RTL does not have it yet.
    * - Long integrations
      - Tested at T = 2 ms and N = 6 and on one PRN and bin. A refused capture inside a cell is not
        tested.
@@ -227,7 +223,33 @@ Weaknesses and untested paths
      - The bench accepts a rise of ``o_pps`` within one cycle of the predicted edge, while the
        specification fixes the cycle. ``PPS_EDGE`` is compared exactly.
    * - Leak prediction after a long search
-     - A long search measures every detected PRN again on a fresh capture before the
-       cross-correlation check, but each PRN on its own capture, so the strong PRN's code phase can
-       drift between its capture and the weak PRN's (up to about 1.6 samples over 0.3 s at the largest
-       code Doppler).
+     - A long search measures every detected PRN again on a fresh capture, and every phase 1 cell has
+       its own captures, so the strong PRN's code phase and a weak candidate's code phase refer to
+       different captures (up to about 1.6 samples of code drift over 0.3 s at the largest code
+       Doppler, beyond the one sample that the check covers).
+   * - Area of the cross-correlation check
+     - ``make synth-acq`` gives 311,231 cells, 25,377 flops and 7.47 mm² for ``mrl_acq`` with the
+       check, against 261,835 cells, 19,831 flops and 6.56 mm² with the earlier check (Synthesis and
+       timing, section on the acquisition engine alone). Setup is met at the slow corner after
+       buffering (worst slack 2.974 ns), and hold at the macro inputs fails before clock tree
+       synthesis as before. Placed timing does not exist. No part of the check has been reduced for
+       area yet.
+   * - Abort during the cross-correlation check
+     - PRNs decided before the abort keep their new entries, and no entry is marked refined. No test
+       aborts a search in this step.
+   * - Entry floors of the check
+     - ``mrl_acq_decide`` keeps the floor of every entry in 32 registers of 32 bits, which is the
+       1,024-bit limit for flops.
+   * - Cross-correlation candidates
+     - A PRN keeps four candidate cells. A strong satellite leaks on every 1 kHz line of the grid, so
+       a weak satellite behind four or more stronger leaks of its own PRN is lost. In
+       ``acq.strong_with_weak`` it is the fourth candidate, behind the leaks on the three lines of the
+       grid.
+   * - Cross-correlation check at T = 1 ms
+     - A leak reaches cells up to about 1 kHz from its line and raises the second peak of a weak
+       satellite's cell, so the weak satellite can fail the ratio test before the check sees it
+       (``acq.strong_with_weak_1ms``).
+   * - Cross-correlation margin
+     - With N = 1 the margin must be at least 128, since a noise maximum reaches about 8 floors. The
+       check then also demotes a real satellite whose peak is under 8 floors next to a strong one.
+       Only the two strongest detected PRNs are predicted.

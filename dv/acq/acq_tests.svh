@@ -118,6 +118,42 @@
     end_test();
   endtask
 
+  // Cold search with twelve satellites detected and the check on
+  task automatic test_cold_timing_check(int seed);
+    acq_cfg_t c;
+    acq_model model;
+    acq_result_t seen[PRN_COUNT];
+    longint cycles;
+    longint model_cycles;
+    int found;
+    int doppler[12] = '{3100, -1750, 250, -4300, 6200, -7800, 1400, 8900, -2600, 5100, -9400, -300};
+    int prns[12] = '{5, 12, 24, 2, 7, 9, 15, 18, 21, 27, 30, 31};
+    begin_test("cold_timing_check");
+    scene = new(64'(seed) * 64'd1000 + 64'd5);
+    void'(scene.add(prns[0], 60.0, real'(doppler[0]), 120.2));
+    for (int k = 1; k < 12; k++) void'(scene.add(prns[k], 44.0 + real'(k % 6), real'(doppler[k]), 85.3 * real'(k) + 7.7));
+    c = base_cfg();
+    c.prn_mask = '1;
+    c.detect_ratio = 8'(USE_CASE_RATIO);
+    c.refine_enable = 1'b1;
+    c.xcorr_enable = 1'b1;
+    c.guard_steps = 4'd4;
+    c.xcorr_margin = 8'd128;
+    exact_search(c, model, seen, cycles);
+    report_sats(seen);
+    found = 0;
+    foreach (scene.sats[k]) if (log.hit(scene, seen[scene.sats[k].prn-1], k, 500.0)) found++;
+
+    // Count 2,048 cycles per forward transform, a lower bound on the time of the model's search
+    model_cycles = longint'(model.forward_slots) * 64'd2048;
+    $display("acq: cold_timing_check: %0d of 12 satellites found, %0d PRNs detected in the model, %0d cycles (%.2f ms) after the snapshot, the model's %0d forward transforms take %.2f ms, target %0d cycles",
+             found, model.detected_count, cycles, real'(cycles) / 81840.0, model.forward_slots,
+             real'(model_cycles) / 81840.0, COLD_TARGET_CYCLES);
+    if (cycles > COLD_TARGET_CYCLES) log.error("cold search with the check slower than 40 ms after the snapshot");
+    if (model_cycles > COLD_TARGET_CYCLES) log.error("transforms of the model's search exceed 40 ms");
+    end_test();
+  endtask
+
   // Search time of 1 ms x 10 over 32 PRNs
   task automatic test_search_time_10(int seed);
     acq_cfg_t c;
@@ -282,34 +318,47 @@
   endtask
 
   // Strong satellite against PRNs of noise, with and without a real weak one
-  task automatic test_strong_xcorr(int seed, bit with_weak);
+  task automatic test_strong_xcorr(int seed, bit with_weak, bit short_coherent);
     acq_cfg_t c;
     acq_model model;
     acq_result_t seen[PRN_COUNT];
     longint cycles;
     int reported;
-    begin_test(with_weak ? "strong_with_weak" : "strong_xcorr");
-    scene = new(64'(seed) * 64'd1000 + (with_weak ? 64'd11 : 64'd10));
-    void'(scene.add(2, 60.0, 120.0, 600.25));
-    if (with_weak) void'(scene.add(13, 40.0, -310.0, 95.6));
+    real strong_cn0;
+    begin_test({with_weak ? "strong_with_weak" : "strong_xcorr", short_coherent ? "_1ms" : ""});
+    scene = new(64'(seed) * 64'd1000 + (with_weak ? 64'd11 : 64'd10) + (short_coherent ? 64'd20 : 64'd0));
+
+    // Put the weak one at the detection level of the 1 ms x 10 search
+    strong_cn0 = short_coherent ? USE_CASE_CN0 + 20.0 : 60.0;
+    void'(scene.add(2, strong_cn0, 120.0, 600.25));
+    if (with_weak) void'(scene.add(13, strong_cn0 - 20.0, -310.0, 95.6));
 
     // Reach 1 kHz from the strong satellite, where its leaks are strongest
     c = base_cfg();
-    c.coherent = COHERENT_10MS;
-    c.doppler_step = DOPPLER_STEP_250;
-    c.bin_half_count = 6'd4;
-    c.detect_ratio = 8'd48;
+    if (short_coherent) begin
+      c.noncoherent_minus_one = 6'd9;
+      c.bin_half_count = 6'd4;
+      c.detect_ratio = 8'(USE_CASE_RATIO);
+    end else begin
+      c.coherent = COHERENT_10MS;
+      c.doppler_step = DOPPLER_STEP_250;
+      c.bin_half_count = 6'd4;
+      c.detect_ratio = 8'd48;
+    end
     c.refine_enable = 1'b1;
     c.xcorr_enable = 1'b1;
     c.guard_steps = 4'd4;
-    c.xcorr_margin = 8'd64;
+    c.xcorr_margin = 8'd128;
     c.prn_mask = '1;
+    acq_model::trace_checks = 1'b1;
     exact_search(c, model, seen, cycles);
+    acq_model::trace_checks = 1'b0;
     report_sats(seen);
     reported = 0;
     for (int prn = 0; prn < PRN_COUNT; prn++) begin
       if (!c.prn_mask[prn]) continue;
-      if (seen[prn].xcorr) $display("acq: %s: PRN %0d demoted as a cross-correlation", test_name, prn + 1);
+      if (seen[prn].xcorr) $display("acq: %s: PRN %0d holds a cross-correlation, detected %0b", test_name, prn + 1,
+                                    seen[prn].detected);
       if (prn != 1 && prn != 12 && seen[prn].detected) begin
         reported++;
         $display("acq: %s: PRN %0d without signal reported at n=%0d, peak %0d", test_name, prn + 1,
@@ -717,6 +766,7 @@
       "exact_basic": test_exact_basic(seed);
       "exact_random": test_exact_random(seed, 6);
       "cold_timing": test_cold_timing(seed);
+      "cold_timing_check": test_cold_timing_check(seed);
       "search_time_10": test_search_time_10(seed);
       "detect": test_detect(name, seed, 6);
       "detect_stats": test_detect(name, seed + 100, 40);
@@ -725,8 +775,10 @@
       "bit_edge_1ms": test_bit_edge(seed, 1'b0);
       "bit_edge_10ms": test_bit_edge(seed, 1'b1);
       "between_bins": test_between_bins(seed);
-      "strong_xcorr": test_strong_xcorr(seed, 1'b0);
-      "strong_with_weak": test_strong_xcorr(seed, 1'b1);
+      "strong_xcorr": test_strong_xcorr(seed, 1'b0, 1'b0);
+      "strong_with_weak": test_strong_xcorr(seed, 1'b1, 1'b0);
+      "strong_xcorr_1ms": test_strong_xcorr(seed, 1'b0, 1'b1);
+      "strong_with_weak_1ms": test_strong_xcorr(seed, 1'b1, 1'b1);
       "blind_zone": test_blind_zone(seed);
       "abort": test_abort(seed);
       "start_busy": test_start_busy(seed);
