@@ -157,6 +157,15 @@ fixed at its cause unless the last column says it is open.
      - The peek is registered after the RAM and shown two cycles after it is named. The check and
        the decision stage wait for it.
      - ``make synth-acq``, every ``acq`` test with exact entries
+   * - The handover port of the result table passed the RAM output through a multiplexer into the
+       request check, the refusal on ``o_pslverr`` and the start engine's code phase. After the
+       macro's 5.2 ns clock-to-output the full design failed setup by up to 2.196 ns after buffering
+       (``make synth``).
+     - high
+     - The handover port shows its entry from a register only, two cycles after its PRN changes,
+       and ``o_ffe_result_fresh`` marks it. A ``HO_REQUEST`` write that comes before that takes one
+       wait state and is judged on the new entry.
+     - ``acq.result_ports``, ``top.handover_cmd_refusal``, ``e2e.cold_start``, ``make synth``
    * - An abort during a long integration left the next capture armed up to 11 ms ahead, and a
        search started at once waited for that capture to start and finish.
      - medium

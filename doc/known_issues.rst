@@ -79,19 +79,20 @@ Missed or unmeasured targets
        32 PRNs detected is not measured. The figures are from ``make test-acq`` at seed 1. A run of this test alone gives slightly different ones,
        because the capture start index depends on the tests before it.
    * - Timing at 81.84 MHz, slow corner
-     - Not met. After pre-placement buffering, 18 endpoints in the acquisition drift multiplier fail
-       by up to 0.762 ns. No placed timing exists. The three steps of ``make synth`` were run one by
-       one on the sources of an earlier state, not end to end in one call, and that full run predates
-       the APB read data register. A reduced run of the register block and the time unit meets timing
-       with the PPS commit refusal reaching ``o_pslverr`` at 1.092 ns of slack after buffering, under
-       the 10% margin.
+     - Missed at one endpoint. ``make synth`` on the shipped sources gives −0.745 ns after
+       pre-placement buffering from ``u_time.u_pps/pps_horizon_r`` to ``o_pslverr``, the refusal of a
+       PPS commit decided in its completing cycle. Every other endpoint has more than 1.222 ns. The
+       same sources without the candidate-cell check gave +0.135 ns on this path. The cut (judge the
+       commit one cycle earlier and register the refusal) moves the guard rule by one cycle and is
+       not made. No placed timing of the whole design exists.
    * - Area
-     - The design synthesizes to about 744,000 cells with 80,278 flops. The FFT twiddle tables are
-       logic (about 125,000 cells), and the acquisition result table (8,032 bits) is flops, which
-       passes the flow only with its memory limit raised to 16,384 bits. Moving these into ROM and
-       SRAM behind the wrappers is open. The loop channel state was a 10,672-bit flop array in that
-       run and has since moved into an SRAM macro, and the full design has not been synthesized
-       again.
+     - Missed, first attempt. ``make synth`` gives 563,766 cells and 67,320 flops against the target
+       of 520,000 cells. The units are ``u_acq`` 251,827 cells (with both FFTs and the
+       cross-correlation check, which alone adds about 48,000 cells), ``u_corr`` 155,674, ``u_loop``
+       64,318, ``u_ffe`` 45,030, ``u_time`` 23,513, ``u_csr`` 16,577 and ``u_fe`` 3,167. The same
+       sources without the candidate-cell check gave 515,570 cells. The next cuts are the check
+       (its three wide multipliers and compare could share the decision stage's multiplier) and the
+       correlator's 24,923 flops (channel state, latch bank and mailboxes).
    * - ``pnr.mrl_fe``
      - Routed with no DRC or antenna violation, but setup is not met at the slow corner on the 64
        ``o_snap_rd_data`` outputs (−1.715 ns). The snapshot read data leaves the unit straight from
@@ -126,11 +127,8 @@ Missed or unmeasured targets
    * - ``pnr.mrl_ffe``
      - Not laid out. At about 45,000 cells it is above 40,000 cells and was left for lack of time.
    * - ``pnr.mrl_top``
-     - The whole design is not laid out. It is about 744,000 cells, so a release lays it out unit
+     - The whole design is not laid out. It is about 564,000 cells, so a release lays it out unit
        by unit, and no top-level run joins the units.
-   * - Coverage cover points
-     - The cover points are listed with the failing tests above. Lines and branches reach 98.07% and
-       95.71% with the three listed exclusions, and 93.54% and 90.83% without them.
    * - CI time
      - ``bash .ci/run`` took 2,241 s (37 minutes) on 2 cores, against the requirements' aim of half
        an hour. The machine had 8 cores and other builds loaded it (load average 10 to 39), so the
@@ -146,10 +144,6 @@ Weaknesses and untested paths
 
    * - Item
      - Reason
-   * - Cross-correlation level test
-     - The RTL compares the observed peak with the noise-free prediction alone, so with N above 1 a
-       large margin is needed. The specification adds the cell's floor to the prediction, and the
-       RTL does not have it yet.
    * - Long integrations
      - Tested at T = 2 ms and N = 6 and on one PRN and bin. A refused capture inside a cell is not
        tested.
@@ -186,7 +180,9 @@ Weaknesses and untested paths
      - One whole data bit per channel is scored, because only bit sync with threshold 1 fits in the
        60 ms limit of a sample-level run.
    * - File size
-     - ``mrl_acq_ctrl.sv`` holds about 829 lines of logic, past the split size of about 600 lines.
+     - Four files hold more than about 600 lines of logic, counted without blank and comment lines:
+       ``mrl_acq_xcorr.sv`` (807), ``mrl_acq_ctrl.sv`` (715), ``mrl_csr.sv`` (659) and
+       ``mrl_loop_engine.sv`` (651). They are not split yet.
    * - Yosys state-machine pass
      - Turned off in synthesis because Yosys 0.69 crashes in it on this design, so state registers keep
        the encoding written in the RTL.

@@ -50,19 +50,15 @@ variables, so the wrappers can pick any size. Synthesis is hierarchical
 (``SYNTH_HIERARCHICAL = 1``) and keeps every module above 2,000 NAND2 equivalents, which gives the
 cell count of each unit.
 
-Two settings depart from the defaults:
+One setting departs from the defaults. ``syn/canonicalize.tcl`` sets ``fsm_encoding`` to ``none``
+on every wire. Yosys 0.69 stops on an internal assertion in ``fsm_extract`` for this design, and the
+hierarchical flow runs the FSM pass without the ``SYNTH_ARGS`` options. State registers therefore
+keep the encoding of the RTL.
 
-* ``syn/canonicalize.tcl`` sets ``fsm_encoding`` to ``none`` on every wire. Yosys 0.69 stops on an
-  internal assertion in ``fsm_extract`` for this design, and the hierarchical flow runs the FSM pass
-  without the ``SYNTH_ARGS`` options. State registers therefore keep the encoding of the RTL.
-* ``SYNTH_MEMORY_MAX_BITS`` is 16,384 instead of 4,096. The FFT twiddle tables (512 × 31 bits each)
-  are constant and become logic. The same limit admits the acquisition result table, a flop array
-  that would otherwise be refused and is listed under the open issues below.
-  are constant and become logic. The same limit admits the flop array that is listed under the
-  open issues below, which would otherwise be refused.
-* ``SYNTH_MEMORY_MAX_BITS`` is 16,384 instead of 4,096. The FFT twiddle tables no longer need it
-  (see FFT unit below). The limit admits two flop arrays that would otherwise be refused, which are
-  listed under the open issues below.
+``SYNTH_MEMORY_MAX_BITS`` keeps the flow's default of 4,096 bits. Every array above 1,024 bits is an
+SRAM macro behind ``mrl_ram_1p`` or ``mrl_ram_2p``, or is listed below with the reason it stays in
+flops, and the largest constant table (the 256 × 16 cosine table of the 2,048-point FFT stage) is
+exactly at the limit.
 
 Constraints
 -----------
@@ -123,181 +119,136 @@ at macro pins are expected at this stage.
 Measured figures
 ----------------
 
-The figures below were measured with the three steps of ``make synth``, run one after the other, on
-the sources of 20 December 2026 at 08:17 UTC. The flow step took 30 min 49 s of wall time on 8 cores
-shared with other jobs (load average about 22), which is over the 20 min aimed for. The netlist
-timing took 1 min and the buffered timing about 7 min.
+The figures below come from one call of ``make synth`` on the shipped sources, run on 20 December
+2026 from 14:38 UTC. The flow's synthesis step took 1,579 s of wall time on 8 cores shared with other
+jobs, the netlist timing about 1 min and the buffered timing about 4 min.
 
-Cells by unit (local cells of every module under each top-level instance, macros excluded):
+Cells by unit (local cells of every module under each top-level instance, macros excluded), summed
+from the per-module statistics in ``build/synth/synth_stat.txt``:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 20 20
+   :widths: 34 18 16 18
 
    * - Unit
      - Cells
      - Flops
-   * - ``u_acq`` (with both FFTs)
-     - 338,235
-     - 26,558
+     - Cell area (mm²)
+   * - ``u_acq`` (with both FFTs and the cross-correlation check)
+     - 251,827
+     - 23,657
+     - 3.553
    * - ``u_corr``
-     - 159,980
+     - 155,674
      - 24,923
+     - 2.796
    * - ``u_loop``
-     - 155,955
-     - 17,792
+     - 64,318
+     - 7,349
+     - 1.006
    * - ``u_ffe``
-     - 45,260
+     - 45,030
      - 5,145
+     - 0.648
    * - ``u_time``
-     - 23,169
-     - 1,846
+     - 23,513
+     - 1,897
+     - 0.294
    * - ``u_csr``
-     - 15,865
-     - 2,962
+     - 16,577
+     - 3,038
+     - 0.299
    * - ``u_fe``
-     - 3,086
+     - 3,167
      - 339
+     - 0.044
    * - ``mrl_top`` and small modules
-     - 2,534
-     - 713
+     - 3,570
+     - 972
+     - 0.085
    * - Total
-     - 744,084
-     - 80,278
+     - 563,676
+     - 67,320
+     - 8.725
 
-Every flop is ``sg13g2_dfrbpq_1``. The ten FFT twiddle multipliers alone held about 125,000 cells
-in this run. Most of them were the products, not the constant tables (see FFT unit below).
+The 30 SRAM macros add 4.052 mm², so the design takes 12.78 mm² before placement. The flow counts
+563,766 cells, which includes the 90 cells of the macro wrappers. The area target is 520,000 cells,
+so the design is 43,766 cells over it (see the known issues). An earlier run, before the twiddle
+tables, the loop channel state and the result table were reduced, gave 744,084 cells and 80,278
+flops. A run of the same sources without the candidate-cell cross-correlation check gave 515,570
+cells and 61,774 flops.
 
 SRAM macros:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 25
+   :widths: 45 15 40
 
    * - Macro
      - Count
-     - Size (µm)
+     - Use
    * - ``RM_IHPSG13_1P_2048x64_c2_bm_bist``
      - 1
-     - 784.48 × 626.70
+     - snapshot
+   * - ``RM_IHPSG13_1P_512x64_c2_bm_bist``
+     - 2
+     - snapshot, cross-correlation candidates
    * - ``RM_IHPSG13_1P_1024x64_c2_bm_bist``
      - 1
-     - 784.48 × 336.46
+     - code spectrum
    * - ``RM_IHPSG13_1P_1024x32_c2_bm_bist``
      - 4
-     - 416.64 × 336.46
-   * - ``RM_IHPSG13_1P_512x64_c2_bm_bist``
+     - reorder ping-pong
+   * - ``RM_IHPSG13_1P_256x48_c2_bm_bist``
      - 1
-     - 784.48 × 191.34
+     - loop channel state
    * - ``RM_IHPSG13_2P_1024x32_c2_bm_bist``
      - 4
-     - 685.49 × 385.37
+     - FFT delay lines, non-coherent accumulator
    * - ``RM_IHPSG13_2P_512x32_c2_bm_bist``
      - 2
-     - 685.49 × 219.77
+     - FFT delay lines
    * - ``RM_IHPSG13_2P_256x32_c2_bm_bist``
      - 5
-     - 702.83 × 136.97
+     - FFT delay lines, measurement FIFO
    * - ``RM_IHPSG13_2P_64x32_c2``
-     - 2
-     - 702.83 × 74.87
+     - 10
+     - FFT delay lines, result table (eight side by side)
 
-Slow corner timing of the netlist as mapped:
+Slow corner timing:
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 20
+   :widths: 50 20 20
 
    * - Figure
-     - Value
+     - As mapped
+     - After ``repair_design -pre_placement``
    * - Worst setup slack
-     - −318.849 ns
+     - −0.625 ns
+     - −0.745 ns
    * - Total negative setup slack
-     - −243,031 ns
+     - −0.625 ns
+     - −0.745 ns
    * - Failing setup endpoints
-     - 883
+     - 1
+     - 1
    * - Setup endpoints under 1.222 ns
-     - 916
+     - 1
+     - 1
    * - Worst hold slack
      - −0.728 ns
-   * - Failing hold endpoints
-     - 980
+     -
+   * - Instances
+     - 563,766
+     - 615,939
 
-Slow corner timing after ``repair_design -pre_placement``, which inserted 53,593 buffers and left no
-slew, load or fanout violation:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 20
-
-   * - Figure
-     - Value
-   * - Worst setup slack
-     - −0.762 ns
-   * - Total negative setup slack
-     - −4.602 ns
-   * - Failing setup endpoints
-     - 18
-   * - Setup endpoints under 1.222 ns
-     - 77
-   * - Instances after buffering
-     - 797,677
-
-The 20 worst endpoints after buffering all lie in the drift multiplier of the acquisition
-controller:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20
-
-   * - Endpoint (``u_acq.u_ctrl/u_drift/``)
-     - Slack (ns)
-   * - ``low_r[40]``
-     - −0.76
-   * - ``low_r[38]``
-     - −0.43
-   * - ``low_r[41]``
-     - −0.42
-   * - ``high_r[32]``
-     - −0.35
-   * - ``low_r[39]``
-     - −0.31
-   * - ``high_r[38]``
-     - −0.30
-   * - ``high_r[34]``
-     - −0.29
-   * - ``low_r[36]``
-     - −0.29
-   * - ``high_r[39]``
-     - −0.28
-   * - ``high_r[37]``
-     - −0.26
-   * - ``high_r[40]``
-     - −0.23
-   * - ``low_r[35]``
-     - −0.16
-   * - ``high_r[33]``
-     - −0.13
-   * - ``high_r[36]``
-     - −0.13
-   * - ``high_r[30]``
-     - −0.11
-   * - ``high_r[27]``
-     - −0.09
-   * - ``high_r[28]``
-     - −0.03
-   * - ``high_r[35]``
-     - −0.01
-   * - ``low_r[34]``
-     - 0.08
-   * - ``low_r[37]``
-     - 0.10
+After buffering, every setup endpoint but one has more than 1.222 ns of slack. The one that fails
+is listed below. Hold at the macro inputs fails by up to 0.728 ns before clock tree synthesis (for example
+``A_DIN`` of the ``u_acq.u_spectrum`` code RAM), as explained above.
 
 Open timing issues
 ------------------
-
-Each entry below comes from the buffered timing. No other endpoint has a setup slack under
-1.222 ns.
 
 .. list-table::
    :header-rows: 1
@@ -306,44 +257,15 @@ Each entry below comes from the buffered timing. No other endpoint has a setup s
    * - Path
      - Logic
      - Suggested cut
-   * - ``u_acq.u_ctrl/state_r`` to ``u_acq.u_ctrl/u_drift/low_r`` and ``high_r`` (worst −0.762 ns,
-       18 failing and 45 tight endpoints)
-     - The state decode selects the peek PRN (``o_issue_peek_prn``), the result table returns the
-       frequency through a 32-way read, ``refine_freq`` adds the refine step, and the operand
-       multiplexer feeds the first stage of ``mrl_acq_mul``. All of it is in one cycle.
-     - Register the ``i_a`` operand of ``u_drift`` in ``mrl_acq_ctrl``, or make the frequency peek
-       of ``mrl_acq_results`` a registered port like ``o_read``.
-   * - ``u_time.u_pps/commit_delta_r`` to ``o_pslverr`` (1.092 ns in the reduced run below, not
-       tight in the full run above)
-     - The commit check of the time unit adds the change to the margin in the completing cycle of a
-       commit, tests the sign, and selects the refusal, which leaves through ``o_pslverr`` with no
-       register. It gets the 8.55 ns left before the output budget.
-     - Register the refusal and give commits a second wait state, or stage the margin sum in the
-       first access cycle as the period and offset sums already are.
-
-The full run above predates the read data register of ``mrl_csr``. Its APB read paths
-(``i_paddr`` to ``o_prdata`` with 0.885 ns and ``u_time/pps_offset_r`` to ``o_prdata`` with 0.537 ns
-after buffering) no longer exist.
-
-Outside timing, ``mrl_acq_results`` keeps its table in a 32 × 251 flop array (8,032 bits), which is
-above the 4,096-bit limit of the flow and passes only because of the raised
-``SYNTH_MEMORY_MAX_BITS``. The figures above were measured while ``mrl_loop`` still kept its channel
-state in a 16 × 667 flop array (10,672 bits). That array is now an SRAM macro, as the next section
-shows.
-     - Cut since this run. The operand is registered in ``mrl_acq_ctrl`` and the table is an SRAM.
-       ``make synth-acq`` measures the result, but the full design has not been synthesized again.
-   * - ``i_paddr`` to ``o_prdata`` (0.885 ns, 32 tight endpoints)
-     - The APB address decodes and selects the read data in ``mrl_csr`` with no register between
-       the two ports, so the path gets only the 4.887 ns left between the input and output budgets.
-     - Register the read data and take one wait state through ``o_pready``.
-
-Outside timing, ``mrl_loop`` keeps its channel state in a 16 × 667 flop array (10,672 bits), which
-is above the 4,096-bit limit of the flow and passes only because of the raised
-``SYNTH_MEMORY_MAX_BITS``. The acquisition result table has moved into an SRAM macro since the run
-above (see the acquisition engine section).
-
-Hold at the macro inputs fails by up to 0.728 ns before clock tree synthesis (for example
-``A_DIN`` of the ``u_acq.u_spectrum`` code RAM), as explained above.
+   * - ``u_time.u_pps/pps_horizon_r`` to ``o_pslverr`` (−0.745 ns after buffering)
+     - The commit check of a ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI`` write compares the new target
+       with the cycle count in the completing cycle and selects the refusal, which leaves through
+       ``o_pslverr`` with no register. The path gets the 8.55 ns before the output budget. The same
+       sources without the candidate-cell check gave +0.135 ns after buffering, so the margin
+       depends on how the netlist is mapped.
+     - Judge the commit in the first access cycle, register the refusal and give the commit a second
+       wait state. This moves the guard rule by one cycle, so the specification, the model and the
+       PPS proof change with it.
 
 Loop engine alone
 -----------------

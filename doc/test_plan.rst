@@ -1131,13 +1131,14 @@ Limits
 ------
 
 Only one whole data bit per channel fits in 60 ms, so the bit sign check rests on the Costas sign
-found at the epoch, not on a run of bits. The power threshold of the handover is 0, so the WEAK
-outcome is not reached here. Tracking quality (jitter against the thermal-noise formulas) is left to
+found at the epoch, not on a run of bits. The handover power threshold is at its reset value and
+every satellite is strong, so the WEAK outcome is not reached here. Tracking quality (jitter against the thermal-noise formulas) is left to
 the loop unit bench. The continuous checks use the default seed only, and the long target runs
 three more seeds outside CI.
 
 Continuous integration
-===============
+======================
+
 CI runs ``bash .ci/run`` on a clean clone as root, with an empty ``HOME`` and no standard input. The
 script installs its packages with apt, checks the tools that come with the machine image, and then
 runs these steps in order:
@@ -1223,7 +1224,7 @@ The benches of ``make test`` took these times with two at a time: e2e 492 s, acq
 corr 256 s, top 246 s, loop 245 s and fft 76 s. The longest mutant rows were the survivors that run
 their whole bench (row 7 on e2e 310 s, rows 13 and 16 on acq 226 and 233 s) and row 10 on ffe
 (198 s).
-=======
+
 Gate-level check
 ================
 
@@ -1283,17 +1284,13 @@ Test                    What it checks
 Verilator has only two states, so the X checks cannot fail on the RTL. They are meaningful only on
 the netlist. The simulation has zero delay, because timing is left to static timing analysis.
 
-============================================= =============== ====== ====== ========
-Run                                           Source          Result Cycles Run time
-============================================= =============== ====== ====== ========
-``make gate-sim GATE_NETLIST=rtl``            RTL, Verilator  5 PASS 1,169  41 s
-``make gate-sim GATE_NETLIST=<raised-limit>`` netlist, Icarus 5 PASS 1,169  238 s
-``make gate-sim GATE_NETLIST=<later-state>``  netlist, Icarus 5 PASS 1,265  175 s
-============================================= =============== ====== ====== ========
+====================================== =============== ====== ====== ========
+Run                                    Source          Result Cycles Run time
+====================================== =============== ====== ====== ========
+``make gate-sim GATE_NETLIST=rtl``     RTL, Verilator  5 PASS 1,169  41 s
+``make gate-sim``                      netlist, Icarus 5 PASS 1,265  203 s
+====================================== =============== ====== ====== ========
 
-Run times include the build, and the two netlist runs shared the machine. The first netlist was
-made from the RTL of this tree with ``SYNTH_MEMORY_MAX_BITS=16384`` given on the flow's command
-line, because the committed settings refuse the design at the default limit, so it is not a result of
-``make synth``. The second was made by ``make synth`` with the committed settings from a later state
-of the RTL (514,940 standard cells and 29 SRAM macros in the netlist). In that state every read
-takes one wait state, which gives the longer run.
+Run times include the build. The netlist run used the netlist that ``make synth`` wrote from the
+shipped sources (563,766 cells and 30 SRAM macros). The RTL run was made before every read took its
+wait state, which explains its lower cycle count.

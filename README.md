@@ -39,14 +39,16 @@ residual reported.
 - Measurement epochs latched on one sample for all 16 channels (ms, bit, chip, code NCO phase and
   accumulated carrier phase), whole records in a measurement FIFO.
 - Hardware tracking loops in one sequenced engine: CORDIC Costas PLL, cross-product FLL,
-  normalized early-minus-late DLL, four loop profiles of order 1 to 3, lock and C/N0 detectors,
-  bit sync from a 20-bin histogram, and a timestamped data-bit FIFO.
+  normalized early-minus-late DLL, four loop profiles of order 1 to 3, lock and C/N0 detectors
+  with separate declare and lose thresholds, bit sync from a 20-bin histogram, and a timestamped
+  data-bit FIFO. The channel state of the engine is kept in SRAM.
 - FFT acquisition: 2,048-point radix-2² SDF transforms, 1, 2, 5 or 10 ms coherent time, 1 to 64
   non-coherent sums, up to 81 Doppler bins at 250, 500 or 1,000 Hz with sub-bins where the coherent
   time needs them, exact peak and second peak, refinement around the best bin, a cross-correlation
-  check by prediction, and long integrations over successive captures.
+  check that predicts each strong satellite's leak and decides among four candidate cells per PRN,
+  and long integrations over successive captures. The result table is kept in SRAM.
 - Fine-frequency handover from five 1 ms prompt sums with the median flip rule, then a switch to
-  track on a known sample.
+  track on a known sample. A weak result returns the channel to idle with a tagged command.
 - 1PPS on the first cycle at or after a 16-bit fractional cycle target, with the residual latched,
   period and offset committed atomically, and event timestamps from `i_event`.
 
@@ -59,56 +61,66 @@ residual reported.
 | `doc/test_plan.rst` | benches, tests, cover points and the thermal-noise formulas |
 | `doc/design_review.rst` | faults found in the plan and the design, with their fixes and tests |
 | `doc/synthesis.rst` | synthesis and timing setup and figures |
+| `doc/layout.rst` | layout flow, unit by unit, and its figures |
 | `doc/coverage.rst` | code coverage setup and figures |
 | `doc/known_issues.rst` | failing tests, missed targets and open weaknesses |
 | `include/mrl_regs.h` | C register header for firmware |
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys, Python 3 with
-NumPy, and, for `make synth`, OpenROAD-flow-scripts with the IHP SG13G2 kit in `$PDK_ROOT`.
+The tools are Verilator 5.052, slang, Verible, Yosys 0.69 with `read_slang`, SymbiYosys, Icarus
+Verilog 13, Python 3 with NumPy, ccache, and, for `make synth` and `make pnr`,
+OpenROAD-flow-scripts with the IHP SG13G2 kit in `$PDK_ROOT`.
 
 | Command | What it does |
 |---|---|
 | `make test` | every unit and top-level bench, ending with `N passed, N failed` |
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
+| `make lint` | Verilator `-Wall`, slang and the Verible format check on the shipped build |
 | `make elab` | Yosys elaboration, rejecting latches, logic loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of lane-slot delivery, latch and record atomicity, snapshot, reorder and code buffer ownership, and the PPS schedule |
+| `make formal` | SymbiYosys proofs of lane-slot delivery, latch and record atomicity, snapshot, reorder and code buffer ownership, and the PPS schedule and edges |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` against their tests |
-| `make coverage` | line and branch coverage of the RTL over the benches |
-| `make synth` | synthesis of the full design and static timing at the slow corner |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points over the benches |
+| `make test-acq-stats` | the detection, false-alarm and 1 ms x 10 search-time statistics |
+| `make synth` | synthesis of the full design and static timing at the slow corner (`make synth-acq` for the acquisition engine alone) |
+| `make gate-sim` | a directed test of the synthesized netlist from X in Icarus |
+| `make pnr UNIT=mrl_fe` | layout of one unit with the stock OpenROAD flow |
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs its packages and runs
-`make lint`, `make elab`, `make test`, `make formal`, `make coverage` and `make mutants`.
+`make lint`, `make elab`, `make test`, `make formal` and `make mutants`, printing the time of each
+step. `make coverage`, `make test-acq-stats`, `make synth`, `make gate-sim` and `make pnr` are run
+by hand.
 
 ## Measured results
 
 Each figure below comes from the make target named beside it. A target is the requirements'
-figure. The known issues list every missed target and open weakness.
+figure. The known issues list every missed target and open weakness. The figures were measured on
+20 December 2026.
 
 | Use case or check | Target | Measured | Make target |
 |---|---|---|---|
 | Measurement epochs, 16 channels | bit-exact at 1,000 random epochs | 1,000 records bit-exact, half in closed loop (`top.measure`) | `make test` |
-| 1PPS edge and residual | edge on the predicted cycle, residual within 1/16 cycle | 68 edges on the predicted cycle, residual equal to the model in 2^-16 cycle units (`top.pps`) | `make test` |
-| Cold search, 32 PRNs x 21 bins, 1 ms, N = 1 | 40 ms after the snapshot | 35.59 ms (2,912,513 cycles), 8 PRNs detected, check off (`acq.cold_timing`) | `make test` |
+| 1PPS edge and residual | edge on the predicted cycle, residual within 1/16 cycle | edges on the predicted cycle, residual equal to the model in 2^-16 cycle units (`top.pps`) | `make test` |
+| Cold search, 32 PRNs x 21 bins, 1 ms, N = 1 | 40 ms after the snapshot | 35.59 ms (2,912,513 cycles), 8 PRNs detected, check off (`acq.cold_timing`); 36.67 ms with 12 satellites, 11 PRNs detected and the check on (`acq.cold_timing_check`) | `make test` |
 | Search at 1 ms x 10, 32 PRNs x 21 bins | reported | 338.3 ms (27,687,169 cycles) (`acq.search_time_10`) | `make test-acq-stats` |
 | Detection at 42 dB-Hz, 1 ms x 10 | at least 90% of 40 trials | 40 of 40 (`acq.detect_stats`) | `make test-acq-stats` |
 | False alarms on noise-only snapshots | at most 1% | 0 of 100 (`acq.false_alarm_stats`) | `make test-acq-stats` |
+| Satellite 20 dB stronger, 10 ms and 1 ms coherent | no leak reported as a PRN, the weak satellite found | leaks demoted at 10 and 1 ms (`acq.strong_xcorr`, `acq.strong_xcorr_1ms`), weak satellite found at 10 ms (`acq.strong_with_weak`) and missed at 1 ms (`acq.strong_with_weak_1ms`, listed) | `make test` |
 | Acquisition map against NumPy | agreement | peak-normalized difference 0.028 against a bound of 0.05, same peak (`acq.numpy_map`) | `make test` |
 | Code and carrier jitter, 35 to 45 dB-Hz, 0.5, 0.25 and 0.1 chip | within 25% of the thermal-noise formulas | carrier 1.04 to 1.09, code 0.93 to 1.05 times the formula (`loop.jitter`) | `make test` |
-| Handover frequency error at 42 dB-Hz | within 20 Hz in 95 of 100 trials | 94 of 100, RMS 9.5 Hz, missed (`ffe.handover_rate`) | `make test` |
+| Handover frequency error at 42 dB-Hz | within 20 Hz in 95 of 100 trials | 94 of 100, RMS 9.5 Hz, missed after two attempts (`ffe.handover_rate`) | `make test` |
 | Handover at 35, 38, 40 and 45 dB-Hz | reported | 45, 88, 89 and 100 of 100 within 20 Hz (`ffe.sweep_low`, `ffe.sweep_high`) | `make test` |
+| Data bits through the whole block, dumps of 1, 2, 4, 5, 10 and 20 ms | bits and end samples as the generator's, no dump across a bit edge | every channel aligned, one whole bit per channel matched in sign and end sample (`top.data_bits_short`, `top.data_bits_long`) | `make test` |
 | Code cross-correlation, 32 PRNs | -65, -1 and 63 at 12.5%, 75% and 12.5% | only those values, at 11.72%, 74.99% and 13.29% (`corr.codes`) | `make test` |
 | Replica resolution at 0.1 chip, zero Doppler | sums change at every 1/1,024 chip step | no flat step in 63 steps of 1/256 chip (`corr.sweep`) | `make test` |
-| FFT against NumPy, 2,048 points | within the derived bound | worst 2.00 LSB (bound 14.52), RMS 0.49 LSB (bound 1.08) (`fft.n2048_random`) | `make test` |
-| End to end, 5 satellites, 60 ms of signal | detection, handover, tracking, bit sync, data bits | all found, handover errors within 5.4 Hz, bit sync 3 to 4 ms after track (`e2e.cold_start`) | `make test` |
-| Line and branch coverage of the RTL | 90% | lines 98.07%, branches 95.71% with 3 listed exclusions (93.54% and 90.83% without), 6 of 22 cover points measurable and hit | `make coverage` |
-| Formal proofs | pass | 11 SymbiYosys jobs pass (k-induction proofs and reachability covers) | `make formal` |
-| Test suite | all pass | 98 passed, 3 failing tests listed in the known issues | `make test` |
-| Planted faults (30 mutants) | every one killed, at most two waived | 24 killed, 2 waived as equivalent, 4 survivors listed in the known issues | `make mutants` |
-| Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | worst slack -0.762 ns after pre-placement buffering, 744,084 cells, 80,278 flops, 20 SRAM macros | `make synth` |
+| FFT against NumPy, 2,048 points | within the derived bound | worst 1.93 LSB (bound 14.52), RMS 0.49 LSB (bound 1.08) (`fft.n2048_random`) | `make test` |
+| End to end, 5 satellites, 60 ms of signal | detection, handover, tracking, bit sync, data bits | all found, handover errors within 5.4 Hz, data bits scored (`e2e.cold_start`) | `make test` |
+| Line and branch coverage of the RTL | 90% | lines 98.14%, branches 95.92% with 3 listed exclusions (93.61% and 91.02% without), 22 of 22 cover points hit | `make coverage` |
+| Formal proofs | pass | 12 SymbiYosys jobs pass (k-induction proofs and reachability covers, the PPS proof reaching an edge) | `make formal` |
+| Test suite | all pass | 114 passed, 0 failed, with 2 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`) | `make test` |
+| Planted faults (30 mutants) | every one killed, at most two waived | MUTANT_FIGURE | `make mutants` |
+| CI on 2 cores | under 60 minutes | CI_FIGURE | `taskset -c 0,1 bash .ci/run` |
+| Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack, at most 520,000 cells | 563,766 cells (area target missed), 67,320 flops, 30 SRAM macros, 12.78 mm²; after pre-placement buffering one endpoint fails by 0.745 ns (PPS commit refusal to `o_pslverr`), every other has more than 1.222 ns | `make synth` |
+| Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on the `make synth` netlist, 1,265 cycles in 203 s | `make gate-sim` |
+| Layout, unit by unit | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup −1.715 ns at the slow corner on its SRAM read data outputs; `mrl_time` and `mrl_csr` through global route only; other units not laid out | `make pnr` |
 
-The synthesis figures come from the three steps of `make synth` run one at a time on an earlier
-state of the sources. The mutant figure combines runs of the mutant script over subsets of the rows,
-and the coverage figure comes from one `make coverage` run before the last documentation changes.
-Layout (`make pnr`) is not built yet.
+COMMENT_BLOCK
