@@ -130,10 +130,10 @@ Missed or unmeasured targets
      - The whole design is not laid out. It is about 564,000 cells, so a release lays it out unit
        by unit, and no top-level run joins the units.
    * - CI time
-     - ``bash .ci/run`` took 2,241 s (37 minutes) on 2 cores, against the requirements' aim of half
-       an hour. The machine had 8 cores and other builds loaded it (load average 10 to 39), so the
-       figure is pessimistic. ``make test`` took 1,030 s and ``make mutants`` 1,043 s. Coverage is no
-       longer part of CI and is run by hand.
+     - ``taskset -c 0,1 bash .ci/run`` took 3,008 s (50 minutes) on 2 cores, under the 60 minutes
+       that CI must fit on such a machine but over the requirements' aim of half an hour. Other jobs
+       loaded the machine at the same time. ``make test`` took 1,245 s, ``make formal`` 429 s and
+       ``make mutants`` 1,306 s. Coverage is no longer part of CI and is run by hand.
 
 Weaknesses and untested paths
 -----------------------------

@@ -1206,24 +1206,19 @@ Run time
 --------
 
 The last ``bash .ci/run`` was started on a clean clone with an empty ``HOME`` and ``taskset -c 0,1``,
-so it had 2 cores of an 8-core machine. Other builds loaded the machine at the same time (load
-average 10 to 39), so the times are pessimistic. The compiler cache had 1,387 hits and 448 misses.
+so it had 2 cores of an 8-core machine. Synthesis runs loaded the other cores at the same time. The
+compiler cache had 1,484 hits and 529 misses.
 
 ================ ======== ===============================================================
 Step             Time (s) Result
 ================ ======== ===============================================================
-``make lint``           6 clean
-``make elab``          13 clean
-``make test``       1,030 98 passed, 0 failed, 3 failing tests listed in the known issues
-``make formal``       143 11 passed
-``make mutants``    1,043 24 killed, 6 survivors listed in the known issues (2 waived)
-Total               2,241 exit 0
+``make lint``           9 clean
+``make elab``          14 clean
+``make test``       1,245 114 passed, 0 failed, 2 failing tests listed in the known issues
+``make formal``       429 12 passed
+``make mutants``    1,306 26 killed, 4 survivors listed in the known issues (2 waived)
+Total               3,008 exit 0
 ================ ======== ===============================================================
-
-The benches of ``make test`` took these times with two at a time: e2e 492 s, acq 432 s, ffe 274 s,
-corr 256 s, top 246 s, loop 245 s and fft 76 s. The longest mutant rows were the survivors that run
-their whole bench (row 7 on e2e 310 s, rows 13 and 16 on acq 226 and 233 s) and row 10 on ffe
-(198 s).
 
 Gate-level check
 ================

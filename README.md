@@ -117,10 +117,18 @@ figure. The known issues list every missed target and open weakness. The figures
 | Line and branch coverage of the RTL | 90% | lines 98.14%, branches 95.92% with 3 listed exclusions (93.61% and 91.02% without), 22 of 22 cover points hit | `make coverage` |
 | Formal proofs | pass | 12 SymbiYosys jobs pass (k-induction proofs and reachability covers, the PPS proof reaching an edge) | `make formal` |
 | Test suite | all pass | 114 passed, 0 failed, with 2 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`) | `make test` |
-| Planted faults (30 mutants) | every one killed, at most two waived | MUTANT_FIGURE | `make mutants` |
-| CI on 2 cores | under 60 minutes | CI_FIGURE | `taskset -c 0,1 bash .ci/run` |
+| Planted faults (30 mutants) | every one killed, at most two waived | 26 killed, 2 waived as equivalent, 2 survivors listed in the known issues (rows 7 and 19) | `make mutants` |
+| CI on 2 cores | under 60 minutes | 3,008 s (50 minutes), exit 0: lint 9 s, elab 14 s, test 1,245 s, formal 429 s, mutants 1,306 s | `taskset -c 0,1 bash .ci/run` |
 | Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack, at most 520,000 cells | 563,766 cells (area target missed), 67,320 flops, 30 SRAM macros, 12.78 mm²; after pre-placement buffering one endpoint fails by 0.745 ns (PPS commit refusal to `o_pslverr`), every other has more than 1.222 ns | `make synth` |
 | Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on the `make synth` netlist, 1,265 cycles in 203 s | `make gate-sim` |
 | Layout, unit by unit | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup −1.715 ns at the slow corner on its SRAM read data outputs; `mrl_time` and `mrl_csr` through global route only; other units not laid out | `make pnr` |
 
-COMMENT_BLOCK
+The test, formal, mutant and CI figures come from one run of `taskset -c 0,1 bash .ci/run` from a
+clean clone of the shipped sources, before the last documentation changes, on a machine that
+other jobs loaded at the same time. The synthesis and gate-level figures come from one
+`make synth` and one `make gate-sim` on the same sources. The coverage figure comes from one
+`make coverage` run on an earlier state, before the loss-of-lock test, the registered handover port
+and the candidate-cell check were added, and the layout figures from `make pnr` runs on the units
+as they stood before the read data register and the split of the time unit. The statistical
+acquisition figures come from `make test-acq-stats` before the candidate-cell check, which those
+tests leave off.
