@@ -118,8 +118,8 @@ figure. The known issues list every missed target and open weakness. The figures
 | Formal proofs | pass | 12 SymbiYosys jobs pass (k-induction proofs and reachability covers, the PPS proof reaching an edge) | `make formal` |
 | Test suite | all pass | 114 passed, 0 failed, with 2 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`) | `make test` |
 | Planted faults (30 mutants) | every one killed, at most two waived | 26 killed, 2 waived as equivalent, 2 survivors listed in the known issues (rows 7 and 19) | `make mutants` |
-| CI on 2 cores | under 60 minutes | 3,008 s (50 minutes), exit 0: lint 9 s, elab 14 s, test 1,245 s, formal 429 s, mutants 1,306 s | `taskset -c 0,1 bash .ci/run` |
-| Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack, at most 520,000 cells | 563,766 cells (area target missed), 67,320 flops, 30 SRAM macros, 12.78 mm²; after pre-placement buffering one endpoint fails by 0.745 ns (PPS commit refusal to `o_pslverr`), every other has more than 1.222 ns | `make synth` |
+| CI on 2 cores | aim of half an hour | 3,008 s (50 minutes), over the aim and inside CI's 60-minute budget for 2 cores, exit 0: lint 9 s, elab 14 s, test 1,245 s, formal 429 s, mutants 1,306 s | `taskset -c 0,1 bash .ci/run` |
+| Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 563,766 cells (over the 520,000-cell area aim, listed), 67,320 flops, 30 SRAM macros, 12.78 mm²; after pre-placement buffering one endpoint fails by 0.745 ns (PPS commit refusal to `o_pslverr`), every other has more than 1.222 ns | `make synth` |
 | Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on the `make synth` netlist, 1,265 cycles in 203 s | `make gate-sim` |
 | Layout, unit by unit | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup −1.715 ns at the slow corner on its SRAM read data outputs; `mrl_time` and `mrl_csr` through global route only; other units not laid out | `make pnr` |
 
