@@ -17,7 +17,7 @@ VERILATOR_SIM_FLAGS = --binary --timing --assert $(VERILATOR_JOBS) -Wno-fatal -W
 BENCH_FILES := $(sort $(wildcard dv/*/bench.mk))
 BENCHES := $(patsubst dv/%/bench.mk,%,$(BENCH_FILES))
 
-.PHONY: all lint elab test formal mutants mutants-draw coverage synth synth-acq gate-sim pnr model clean
+.PHONY: all lint elab test formal mutants mutants-draw coverage synth synth-unit synth-acq gate-sim pnr model clean
 
 all: lint elab test
 
@@ -59,10 +59,15 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	@scripts/synth.sh $(BUILD)/synth
 
-# Synthesize the acquisition engine alone and time it the same way
+# Synthesize one unit alone and time it the same way (UNIT=name)
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: name a unit, for example make synth-unit UNIT=mrl_time"; exit 1; }
+	@mkdir -p $(BUILD)/synth_$(UNIT)
+	@UNIT=$(UNIT) scripts/synth.sh $(BUILD)/synth_$(UNIT) $(CURDIR)/syn/unit.mk $(UNIT)
+
+# Synthesize the acquisition engine alone
 synth-acq:
-	@mkdir -p $(BUILD)/synth_acq
-	@scripts/synth.sh $(BUILD)/synth_acq $(CURDIR)/syn/acq.mk mrl_acq
+	@$(MAKE) --no-print-directory synth-unit UNIT=mrl_acq
 # Lay out one unit with the OpenROAD flow and print its report (UNIT=name)
 pnr:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit, for example make pnr UNIT=mrl_fe"; exit 1; }

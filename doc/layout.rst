@@ -35,7 +35,9 @@ A unit with its own file list (``rtl/<folder>/<unit>.f``, for example ``rtl/fe/m
 built from that list. A unit without one (``mrl_time``, ``mrl_csr``) is built from the lines of
 ``rtl/mrl_top.f`` that name a package (``*_pkg.sv``), a module in ``rtl/common/`` or a file in the
 unit's own folder. The folder is the unit name without its ``mrl_`` prefix. Modules that the unit
-does not instantiate are dropped by the front end.
+does not instantiate are dropped by the front end. The whole design (``UNIT=mrl_top``) is built
+from all of ``rtl/mrl_top.f``. The rule lives in ``syn/unit_files.mk``, which ``make synth-unit``
+shares.
 
 Configuration
 -------------

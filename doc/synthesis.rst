@@ -401,17 +401,20 @@ in flops. No single array exceeds 4,096 bits.
      - Under 1,024 bits.
 
 The time unit holds no array.
-Acquisition engine alone
-------------------------
+One unit alone
+--------------
 
-``make synth-acq`` runs the same three steps on ``mrl_acq`` alone and writes into
-``build/synth_acq``::
+``make synth-unit`` runs the same three steps on one unit alone and writes into
+``build/synth_<unit>``. ``make synth-acq`` is the same run for ``mrl_acq``::
 
+   make synth-unit UNIT=mrl_time
    make synth-acq
 
-``syn/acq.mk`` includes ``syn/config.mk`` and changes only the top module and the file list
-(``rtl/acq/mrl_acq.f``). The clock and the port budgets come from ``syn/constraint.sdc``, so the
-ports of ``mrl_acq`` get the budgets of chip ports.
+``syn/unit.mk`` includes ``syn/config.mk`` and changes only the top module and the file list. The
+file list is chosen by ``syn/unit_files.mk``, which the layout shares. A unit with its own list
+(``rtl/acq/mrl_acq.f``) is built from it, and any other unit from the packages, the common modules
+and its own folder in ``rtl/mrl_top.f``. The clock and the port budgets come from
+``syn/constraint.sdc``, so the ports of the unit get the budgets of chip ports.
 
 The table compares two runs of ``make synth-acq`` on 20 December 2026 with the same scripts, both on
 8 cores shared with other jobs. The first run used the RTL with the result table in flops and the drift multiplier fed

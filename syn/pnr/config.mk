@@ -5,22 +5,7 @@ MRL_PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 include $(MRL_PNR_DIR)/../config.mk
 
 UNIT ?= mrl_fe
-MRL_UNIT_DIR := rtl/$(patsubst mrl_%,%,$(UNIT))
-MRL_UNIT_LIST := $(wildcard $(MRL_ROOT)/$(MRL_UNIT_DIR)/$(UNIT).f)
-
-export DESIGN_NAME = $(UNIT)
-export DESIGN_NICKNAME = $(UNIT)
-
-# Take the unit's own file list, or else the packages, common modules and unit folder of the top
-# list. The whole design (UNIT=mrl_top) keeps the top list of the synthesis configuration.
-ifeq ($(UNIT),mrl_top)
-MRL_UNIT_FILES := $(shell grep -v '^\s*$$' $(MRL_ROOT)/rtl/mrl_top.f)
-else ifneq ($(MRL_UNIT_LIST),)
-MRL_UNIT_FILES := $(shell grep -v '^\s*$$' $(MRL_UNIT_LIST))
-else
-MRL_UNIT_FILES := $(shell grep -E '_pkg\.sv$$|^rtl/common/|^$(MRL_UNIT_DIR)/' $(MRL_ROOT)/rtl/mrl_top.f)
-endif
-export VERILOG_FILES = $(addprefix $(MRL_ROOT)/,$(MRL_UNIT_FILES))
+include $(MRL_PNR_DIR)/../unit_files.mk
 
 # Core 20 um inside the die so the power ring fits
 export CORE_MARGIN = 20

@@ -81,7 +81,7 @@ OpenROAD-flow-scripts with the IHP SG13G2 kit in `$PDK_ROOT`.
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` against their tests |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points over the benches |
 | `make test-acq-stats` | the detection, false-alarm and 1 ms x 10 search-time statistics |
-| `make synth` | synthesis of the full design and static timing at the slow corner (`make synth-acq` for the acquisition engine alone) |
+| `make synth` | synthesis of the full design and static timing at the slow corner (`make synth-unit UNIT=name` for one unit alone, `make synth-acq` for the acquisition engine) |
 | `make gate-sim` | a directed test of the synthesized netlist from X in Icarus |
 | `make pnr UNIT=mrl_fe` | layout of one unit with the stock OpenROAD flow |
 
