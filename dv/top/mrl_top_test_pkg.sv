@@ -23,6 +23,7 @@ package mrl_top_test_pkg;
                     "data_bits_long"};
       all_tests = {all_tests, "hold_reset", "counter_carry"};
       all_tests = {all_tests, "lock_lost"};
+      all_tests = {all_tests, "reg_reset", "reg_readback", "reg_refusal", "reg_wait_states", "reg_pps_commit_wait"};
     endfunction
 
     task run_named(string names);
@@ -72,6 +73,11 @@ package mrl_top_test_pkg;
         "hold_reset": test_hold_reset();
         "counter_carry": test_counter_carry();
         "lock_lost": test_lock_lost();
+        "reg_reset": test_reg_reset();
+        "reg_readback": test_reg_readback();
+        "reg_refusal": test_reg_refusal();
+        "reg_wait_states": test_reg_wait_states();
+        "reg_pps_commit_wait": test_reg_pps_commit_wait();
         "data_bits_short": test_data_bits('{1, 2, 4, 5});
         "data_bits_long": test_data_bits('{10, 20, 2, 4});
         default: fail($sformatf("unknown test %s", name));
@@ -1952,6 +1958,7 @@ package mrl_top_test_pkg;
     endtask
     `include "dv/top/mrl_top_time_tests.svh"
     `include "dv/top/mrl_top_lock_tests.svh"
+    `include "dv/top/mrl_top_reg_tests.svh"
   endclass
 
 endpackage

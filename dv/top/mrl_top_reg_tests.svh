@@ -1,0 +1,581 @@
+// Register map tests
+
+    typedef enum {
+      ACCESS_R,
+      ACCESS_RW,
+      ACCESS_W,
+      ACCESS_RW1C
+    } reg_access_e;
+
+    // One register of the map as the interface specification lists it
+    typedef struct {
+      string name;
+      int index;
+      reg_access_e access;
+      bit [31:0] reset;
+      bit reset_given;
+      bit [31:0] readback;
+      bit directed;
+      bit live;
+    } reg_entry_t;
+
+    reg_entry_t reg_map[$];
+
+    localparam int NUM_LOOP_COEFFICIENTS = 7;
+    localparam bit [31:0] PPS_PERIOD_LO_RESET = 32'hC780_0000;
+    localparam bit [31:0] PPS_PERIOD_HI_RESET = 32'h0000_04E0;
+    localparam bit [11:0] LOOP_RESERVED_FIRST = 12'h51C;
+    localparam bit [11:0] LOOP_CH_STRIDE = 12'h020;
+    localparam int MEAS_POP_WAIT_STATES = 2;
+    localparam int COMMIT_WAIT_STATES = 2;
+
+    // Issue a START to channel 1 through CMD_ISSUE, and set bit 0 of ACQ_CONTROL and HO_REQUEST
+    localparam bit [31:0] SUB_WORD_ACTION = 32'h0000_0201;
+
+    function void add_reg(string name, reg_access_e access, bit [31:0] reset, bit [31:0] readback,
+                          int index = -1, bit directed = 0, bit live = 0, bit reset_given = 1);
+      reg_map.push_back('{name: name, index: index, access: access, reset: reset, reset_given: reset_given,
+                          readback: readback, directed: directed, live: live});
+    endfunction
+
+    function void add_indexed(string name, int count, reg_access_e access, bit [31:0] reset,
+                              bit [31:0] readback);
+      for (int k = 0; k < count; k++) add_reg(name, access, reset, readback, k);
+    endfunction
+
+    // Fill the table from the register tables of the interface specification
+    function void build_reg_map();
+      string coefficients[NUM_LOOP_COEFFICIENTS];
+      string loop_channel[7];
+      string results[9];
+      if (reg_map.size() > 0) return;
+
+      // Add the global and front end registers
+      add_reg("ID", ACCESS_R, 32'h4D52_4C47, 0);
+      add_reg("VERSION", ACCESS_R, 32'h0001_0000, 0);
+      add_reg("SCRATCH", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("INT_STATUS", ACCESS_RW1C, 0, 0);
+      add_reg("INT_ENABLE", ACCESS_RW, 0, 32'h0000_7FFF);
+      add_reg("INT_PENDING", ACCESS_R, 0, 0);
+      add_reg("FE_CONFIG", ACCESS_RW, 0, 32'h0000_0001);
+      add_reg("FE_IF_STEP", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("FE_OVERRUN_COUNT", ACCESS_R, 0, 0);
+
+      // Add the time, epoch and PPS registers
+      add_reg("TIME_CYCLE_LO", ACCESS_R, 0, 0, .live(1));
+      add_reg("TIME_CYCLE_HI", ACCESS_R, 0, 0);
+      add_reg("TIME_SAMPLE_LO", ACCESS_R, 0, 0);
+      add_reg("TIME_SAMPLE_HI", ACCESS_R, 0, 0);
+      add_reg("EPOCH_CONTROL", ACCESS_RW, 0, 32'h0000_0003, .directed(1));
+      add_reg("EPOCH_PERIOD", ACCESS_RW, 16368, 32'hFFFF_FFFF);
+      add_reg("EPOCH_FIRST_LO", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("EPOCH_FIRST_HI", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("EPOCH_ONESHOT_LO", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("EPOCH_ONESHOT_HI", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("EPOCH_SEQUENCE", ACCESS_R, 0, 0);
+      add_reg("EPOCH_DROPPED", ACCESS_R, 0, 0);
+      add_reg("EPOCH_NEXT_LO", ACCESS_R, 0, 0);
+      add_reg("EPOCH_NEXT_HI", ACCESS_R, 0, 0);
+      add_reg("PPS_CONTROL", ACCESS_RW, 0, 32'h0000_0001, .directed(1));
+      add_reg("PPS_STATUS", ACCESS_R, 0, 0);
+      add_reg("PPS_WIDTH", ACCESS_RW, 8_184_000, 32'hFFFF_FFFF);
+      add_reg("PPS_GUARD", ACCESS_RW, 81_840, 32'hFFFF_FFFF);
+      add_reg("PPS_START_LO", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("PPS_START_HI", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("PPS_PERIOD_LO", ACCESS_RW, PPS_PERIOD_LO_RESET, 32'hFFFF_FFFF, .directed(1));
+      add_reg("PPS_PERIOD_HI", ACCESS_RW, PPS_PERIOD_HI_RESET, 32'h0000_FFFF, .directed(1));
+      add_reg("PPS_OFFSET_LO", ACCESS_RW, 0, 32'hFFFF_FFFF, .directed(1));
+      add_reg("PPS_OFFSET_HI", ACCESS_RW, 0, 32'h0000_FFFF, .directed(1));
+      add_reg("PPS_NEXT_FRAC", ACCESS_R, 0, 0);
+      add_reg("PPS_NEXT_LO", ACCESS_R, 0, 0);
+      add_reg("PPS_NEXT_HI", ACCESS_R, 0, 0);
+      add_reg("PPS_EDGE_LO", ACCESS_R, 0, 0);
+      add_reg("PPS_EDGE_HI", ACCESS_R, 0, 0);
+      add_reg("PPS_RESIDUAL", ACCESS_R, 0, 0);
+
+      // Add the event registers
+      add_reg("EVENT_POP", ACCESS_R, 0, 0);
+      add_reg("EVENT_STAMP_LO", ACCESS_R, 0, 0);
+      add_reg("EVENT_STAMP_HI", ACCESS_R, 0, 0);
+      add_reg("EVENT_LEVEL", ACCESS_R, 0, 0);
+      add_reg("EVENT_CONTROL", ACCESS_RW, 0, 32'h0000_000F);
+      add_reg("EVENT_MERGED", ACCESS_R, 0, 0);
+      add_reg("EVENT_DROPPED", ACCESS_R, 0, 0);
+
+      // Add the channel command and status registers
+      add_reg("CMD_SEED", ACCESS_RW, 0, 32'h0000_03FF);
+      add_reg("CMD_START_LO", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("CMD_START_HI", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("CMD_CODE_PHASE", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("CMD_CODE_STEP", ACCESS_RW, 32'h1000_0000, 32'hFFFF_FFFF);
+      add_reg("CMD_CARRIER_STEP", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("CMD_CARRIER_PHASE", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("CMD_CONFIG", ACCESS_RW, 0, 32'h0000_0333);
+      add_reg("CMD_ISSUE", ACCESS_W, 0, 0, .directed(1));
+      add_reg("CH_BUSY", ACCESS_R, 0, 0);
+      add_reg("CH_LATE_START", ACCESS_RW1C, 0, 0);
+      add_reg("CH_LOCK_LOST", ACCESS_RW1C, 0, 0);
+      add_indexed("CH_STATUS", NUM_CHANNELS, ACCESS_R, 0, 0);
+
+      // Add the measurement FIFO registers
+      add_reg("MEAS_DATA", ACCESS_R, 0, 0);
+      add_reg("MEAS_LEVEL", ACCESS_R, 0, 0);
+      add_reg("MEAS_CONTROL", ACCESS_RW, 0, 32'h0000_01FF);
+      add_reg("MEAS_STATUS", ACCESS_R, 0, 0);
+
+      // Add the loop registers, which read 0 after reset except dump_ms
+      coefficients = '{"PLL_C0", "PLL_C1", "PLL_C2", "FLL_C1", "FLL_C2", "DLL_C0", "DLL_C1"};
+      add_indexed("LOOP_PROFILE_ORDER", NUM_PROFILES, ACCESS_RW, 32'h0001_0000, 32'h001F_0333);
+      foreach (coefficients[k])
+        add_indexed({"LOOP_PROFILE_", coefficients[k]}, NUM_PROFILES, ACCESS_RW, 0, 32'h001F_FFFF);
+      add_reg("LOOP_PROFILE_COMMIT", ACCESS_W, 0, 0, .directed(1));
+      add_reg("LOOP_LOCK_CONFIG", ACCESS_RW, 0, 32'hFFFF_00FF);
+      add_reg("LOOP_CN0_CONFIG", ACCESS_RW, 0, 32'hFFFF_00FF);
+      add_reg("LOOP_BITSYNC_CONFIG", ACCESS_RW, 0, 32'h0000_FFFF);
+      add_reg("LOOP_BIT_FIFO_CONFIG", ACCESS_RW, 0, 32'h0000_00FF);
+      add_reg("LOOP_BIT_FIFO_POP", ACCESS_R, 0, 0);
+      add_reg("LOOP_BIT_FIFO_INDEX_LO", ACCESS_R, 0, 0);
+      add_reg("LOOP_BIT_FIFO_INDEX_HI", ACCESS_R, 0, 0);
+      add_reg("LOOP_BIT_FIFO_STATUS", ACCESS_R, 0, 0);
+      add_reg("LOOP_BIT_FIFO_DROPPED", ACCESS_RW, 0, 0);
+      add_reg("LOOP_BIT_FIFO_FLUSH", ACCESS_W, 0, 0, .directed(1));
+      add_reg("LOOP_INIT_CARRIER_STEP", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("LOOP_INIT_CODE_STEP", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("LOOP_INIT_COMMIT", ACCESS_W, 0, 0, .directed(1));
+      add_reg("LOOP_LOSE_CONFIG", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      loop_channel = '{"STATUS", "LOCK_SUM", "CN0_SUM", "PROMPT_I", "PROMPT_Q", "CARRIER_STEP", "CODE_STEP"};
+      foreach (loop_channel[k]) add_indexed({"LOOP_CH_", loop_channel[k]}, NUM_CHANNELS, ACCESS_R, 0, 0);
+
+      // Add the acquisition registers, whose table gives no reset values
+      add_reg("ACQ_CONTROL", ACCESS_W, 0, 0, .directed(1), .reset_given(0));
+      add_reg("ACQ_PRN_MASK", ACCESS_RW, 0, 32'hFFFF_FFFF, .reset_given(0));
+      add_reg("ACQ_CONFIG", ACCESS_RW, 0, 32'h0003_FFFF, .reset_given(0));
+      add_reg("ACQ_CENTER", ACCESS_RW, 0, 32'hFFFF_FFFF, .reset_given(0));
+      add_reg("ACQ_DETECT", ACCESS_RW, 0, 32'h00FF_0FFF, .reset_given(0));
+      add_reg("ACQ_STATUS", ACCESS_R, 0, 0, .reset_given(0));
+      add_reg("ACQ_RESULT_PRN", ACCESS_RW, 0, 32'h0000_001F, .reset_given(0));
+      results = '{"FLAGS", "CODE", "FREQ", "PEAK", "SECOND", "BEFORE", "AFTER", "START_LO", "START_HI"};
+      foreach (results[k]) add_reg({"ACQ_RESULT_", results[k]}, ACCESS_R, 0, 0, .reset_given(0));
+
+      // Add the handover registers
+      add_reg("HO_TARGET", ACCESS_RW, 0, 32'h0033_0F1F);
+      add_reg("HO_REQUEST", ACCESS_W, 0, 0, .directed(1));
+      add_reg("HO_MIN_LEAD", ACCESS_RW, 1024, 32'h0000_FFFF);
+      add_reg("HO_POWER_THRESHOLD", ACCESS_RW, 32'h0005_0000, 32'hFFFF_FFFF);
+      add_reg("HO_STATUS", ACCESS_R, 32'h0000_0030, 0);
+      add_indexed("HO_CH_STATUS", NUM_CHANNELS, ACCESS_R, 0, 0);
+    endfunction
+
+    function bit [11:0] reg_address(reg_entry_t entry);
+      return entry.index < 0 ? regs.address(entry.name) : regs.indexed(entry.name, entry.index);
+    endfunction
+
+    function string reg_label(reg_entry_t entry);
+      return entry.index < 0 ? entry.name : $sformatf("%s(%0d)", entry.name, entry.index);
+    endfunction
+
+    // Word addresses that no register of the map occupies, less the reserved loop status words
+    function void unmapped_addresses(output bit [11:0] addresses[$]);
+      bit mapped[bit [11:0]];
+      foreach (reg_map[k]) mapped[reg_address(reg_map[k])] = 1;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) mapped[LOOP_RESERVED_FIRST+12'(ch)*LOOP_CH_STRIDE] = 1;
+      addresses.delete();
+      for (int word = 0; word < 1024; word++)
+        if (!mapped.exists(12'(word * 4))) addresses.push_back(12'(word * 4));
+    endfunction
+
+    // Run one transfer and check its response, and its wait states unless told -1
+    task reg_access(string what, bit write, bit [11:0] address, inout bit [31:0] data, input bit refuse,
+                    input int waits = -1, input bit [3:0] strobe = 4'hF);
+      apb_transfer_t item;
+      item = '{write: write, address: address, data: data, strobe: strobe, default: 0};
+      apb.transfer(item);
+      checks++;
+      if (item.error !== refuse)
+        fail($sformatf("%s %s 0x%03h: PSLVERR %b, expected %b", write ? "write" : "read", what, address,
+                       item.error, refuse));
+      if (waits >= 0) begin
+        checks++;
+        if (item.wait_states != waits)
+          fail($sformatf("%s %s 0x%03h: o_pready after %0d wait states, expected %0d",
+                         write ? "write" : "read", what, address, item.wait_states, waits));
+      end
+      if (!write) data = item.data;
+    endtask
+
+    task reg_read_check(reg_entry_t entry, bit [31:0] expected, string what);
+      bit [31:0] data;
+      reg_access(reg_label(entry), 0, reg_address(entry), data, 0);
+      checks++;
+      if (data !== expected)
+        fail($sformatf("read %s %s: 0x%08h, expected 0x%08h", reg_label(entry), what, data, expected));
+    endtask
+
+    // Keep pattern writes inside the refusal rules of the registers that have them
+    function bit [31:0] legal_pattern(string name, bit [31:0] pattern);
+      if ((name == "EPOCH_PERIOD" || name == "PPS_WIDTH" || name == "PPS_GUARD") && pattern < 32)
+        return pattern | 32'h8000_0000;
+      return pattern;
+    endfunction
+
+    // Read every register right after reset
+    task test_reg_reset();
+      apb_transfer_t item;
+      build_reg_map();
+      stream_on = 0;
+      reset_dut(4);
+      foreach (reg_map[k]) begin
+        reg_entry_t entry;
+        bit [31:0] data;
+        entry = reg_map[k];
+        if (entry.live) begin
+          item = '{write: 0, address: reg_address(entry), strobe: 4'h0, default: 0};
+          apb.transfer(item);
+          expect_equal({reg_label(entry), " PSLVERR"}, item.error, 0);
+          expect_equal({reg_label(entry), " after reset (its first access cycle)"}, item.data,
+                       item.setup_cycle + 1 - origin);
+        end else if (entry.access == ACCESS_W || entry.reset_given) begin
+          reg_read_check(entry, entry.access == ACCESS_W ? 0 : entry.reset, "after reset");
+        end else begin
+          reg_access(reg_label(entry), 0, reg_address(entry), data, 0);
+          $display("  top.reg_reset: %s reads 0x%08h (the specification gives no reset value)",
+                   reg_label(entry), data);
+        end
+      end
+    endtask
+
+    // Write patterns into every read-write register and read them all back
+    task test_reg_readback();
+      bit [31:0] patterns[$];
+      bit [31:0] written[$];
+      bit [31:0] data;
+      build_reg_map();
+      stream_on = 0;
+      reset_dut(4);
+      patterns = '{32'hFFFF_FFFF, 32'h0000_0000, 32'h5A5A_A5A5, 32'hA5A5_5A5A};
+      repeat (2) patterns.push_back(rng.next32());
+      foreach (patterns[p]) begin
+        written.delete();
+
+        // Write every plain read-write register with its own pattern
+        foreach (reg_map[k]) begin
+          bit [31:0] value;
+          value = legal_pattern(reg_map[k].name, patterns[p] ^ (p >= 2 ? {20'h0, reg_address(reg_map[k])} : 0));
+          written.push_back(value);
+          if (reg_map[k].access != ACCESS_RW || reg_map[k].directed) continue;
+          reg_access(reg_label(reg_map[k]), 1, reg_address(reg_map[k]), value, 0);
+        end
+
+        // Read them back after every write, so that an aliased address shows
+        foreach (reg_map[k]) begin
+          if (reg_map[k].access != ACCESS_RW || reg_map[k].directed) continue;
+          reg_read_check(reg_map[k], written[k] & reg_map[k].readback,
+                         $sformatf("after pattern 0x%08h", written[k]));
+        end
+      end
+
+      // Clear write-one-to-clear registers that hold nothing
+      foreach (reg_map[k]) begin
+        if (reg_map[k].access != ACCESS_RW1C) continue;
+        data = 32'hFFFF_FFFF;
+        reg_access(reg_label(reg_map[k]), 1, reg_address(reg_map[k]), data, 0);
+        reg_read_check(reg_map[k], 0, "after writing ones");
+      end
+
+      // Read write-only registers as zero without an error
+      foreach (reg_map[k]) if (reg_map[k].access == ACCESS_W) reg_read_check(reg_map[k], 0, "(write-only)");
+
+      // Restore the PPS settings for the directed checks
+      write_expect("PPS_WIDTH", 8_184_000, 0);
+      write_expect("PPS_GUARD", 81_840, 0);
+      check_epoch_control_readback();
+      check_pps_readback();
+    endtask
+
+    task check_epoch_control_readback();
+      bit [63:0] next;
+      bit error;
+      write_reg("EPOCH_FIRST_LO", 32'h0001_2345);
+      write_reg("EPOCH_FIRST_HI", 32'h0000_0007);
+      write_reg("EPOCH_ONESHOT_LO", 32'h0000_4000);
+      write_reg("EPOCH_ONESHOT_HI", 32'h0000_0001);
+
+      // Arm the periodic schedule and read the next index
+      write_expect("EPOCH_CONTROL", regs.put_field("EPOCH_CONTROL_PERIODIC", 1), 0);
+      read_expect("EPOCH_CONTROL", regs.put_field("EPOCH_CONTROL_PERIODIC", 1));
+      regs.read64("EPOCH_NEXT", next, error);
+      expect_equal("EPOCH_NEXT after arming", {error, next}, 64'h0000_0007_0001_2345);
+
+      // Arm the one-shot epoch and refuse edits of its index while armed
+      write_expect("EPOCH_CONTROL", 32'hFFFF_FFFF, 0);
+      read_expect("EPOCH_CONTROL", 32'h0000_0003, "after writing ones");
+      write_expect("EPOCH_ONESHOT_LO", 32'h1111_1111, 1, "(one-shot armed)");
+      write_expect("EPOCH_ONESHOT_HI", 32'h2222_2222, 1, "(one-shot armed)");
+      read_expect("EPOCH_ONESHOT_LO", 32'h0000_4000, "after a refused write");
+      read_expect("EPOCH_ONESHOT_HI", 32'h0000_0001, "after a refused write");
+
+      // Disarm both
+      write_expect("EPOCH_CONTROL", 32'hFFFF_FFFC, 0);
+      read_expect("EPOCH_CONTROL", 0, "after writing zeros to both bits");
+      write_expect("EPOCH_ONESHOT_LO", 32'h1111_1111, 0, "(disarmed)");
+      read_expect("EPOCH_ONESHOT_LO", 32'h1111_1111);
+    endtask
+
+    task check_pps_readback();
+      bit [31:0] data;
+      bit [63:0] start;
+      longint margin;
+
+      // Read the committed period, not the shadow, until the high word commits
+      write_expect("PPS_PERIOD_LO", 32'h8765_4321, 0);
+      read_expect("PPS_PERIOD_LO", PPS_PERIOD_LO_RESET, "(shadow written, not committed)");
+      write_expect("PPS_PERIOD_HI", 32'hFFFF_1234, 0);
+      read_expect("PPS_PERIOD_LO", 32'h8765_4321, "after the commit");
+      read_expect("PPS_PERIOD_HI", 32'h0000_1234, "after the commit");
+
+      // Refuse a period below the width and the guard
+      write_expect("PPS_PERIOD_LO", 32'h0000_0001, 0);
+      write_expect("PPS_PERIOD_HI", 32'h0000_0000, 1, "(period below width plus guard)");
+      read_expect("PPS_PERIOD_LO", 32'h8765_4321, "after a refused commit");
+      read_expect("PPS_PERIOD_HI", 32'h0000_1234, "after a refused commit");
+      write_expect("PPS_PERIOD_LO", PPS_PERIOD_LO_RESET, 0);
+      write_expect("PPS_PERIOD_HI", PPS_PERIOD_HI_RESET, 0);
+
+      // Refuse an offset commit while PPS is disabled
+      write_expect("PPS_OFFSET_LO", 32'h0003_8000, 0);
+      read_expect("PPS_OFFSET_LO", 0, "(shadow written, nothing pending)");
+      write_expect("PPS_OFFSET_HI", 0, 1, "(offset commit while disabled)");
+      read_expect("PPS_OFFSET_LO", 0, "after a refused commit");
+
+      // Refuse an enable whose start is not past the guard
+      write_reg("PPS_START_LO", 0);
+      write_reg("PPS_START_HI", 0);
+      write_expect("PPS_CONTROL", 1, 1, "(start 0 is inside the guard)");
+      read_expect("PPS_CONTROL", 0, "after a refused enable");
+
+      // Enable with the first edge 100,000 cycles ahead
+      start = 64'(now() + 100_000);
+      write_reg("PPS_START_LO", start[31:0]);
+      write_reg("PPS_START_HI", start[63:32]);
+      write_expect("PPS_CONTROL", 32'hFFFF_FFFF, 0);
+      read_expect("PPS_CONTROL", 1, "after the enable");
+      read_expect("PPS_NEXT_LO", start[31:0], "after the enable");
+      read_expect("PPS_NEXT_FRAC", 0, "after the enable");
+      write_expect("PPS_WIDTH", 1000, 1, "(PPS enabled)");
+      write_expect("PPS_GUARD", 1000, 1, "(PPS enabled)");
+      read_expect("PPS_WIDTH", 8_184_000, "after a refused write");
+      read_expect("PPS_GUARD", 81_840, "after a refused write");
+
+      // Apply an offset of 3.5 cycles to the scheduled edge, which leaves nothing pending
+      write_expect("PPS_OFFSET_LO", 32'h0003_8000, 0);
+      write_expect("PPS_OFFSET_HI", 0, 0, "(applied offset)");
+      read_expect("PPS_NEXT_LO", start[31:0] + 3, "after the applied offset");
+      read_expect("PPS_NEXT_FRAC", 32'h0000_8000, "after the applied offset");
+      read_expect("PPS_OFFSET_LO", 0, "after the applied offset");
+
+      // Defer an offset of one cycle inside the guard, so that it reads as pending
+      margin = longint'(start) + 3 - 81_840 + 50 - now();
+      if (margin > 0) wait_cycles(int'(margin));
+      write_expect("PPS_OFFSET_LO", 32'h0001_0000, 0);
+      write_expect("PPS_OFFSET_HI", 32'hFFFF_0000, 0, "(deferred offset)");
+      read_expect("PPS_OFFSET_LO", 32'h0001_0000, "after the deferred offset");
+      read_expect("PPS_OFFSET_HI", 0, "after the deferred offset");
+      read_expect("PPS_NEXT_LO", start[31:0] + 3, "after the deferred offset");
+
+      // Disable before the edge
+      write_expect("PPS_CONTROL", 0, 0);
+      read_expect("PPS_CONTROL", 0, "after the disable");
+      read_reg("PPS_STATUS", data);
+      expect_equal("PPS_STATUS OUTPUT after the disable", regs.get_field("PPS_STATUS_OUTPUT", data), 0);
+    endtask
+
+    // Refuse writes to read-only registers, unmapped addresses and sub-word writes, changing nothing
+    task test_reg_refusal();
+      bit [31:0] saved[$];
+      bit [11:0] addresses[$];
+      bit [31:0] data;
+      build_reg_map();
+      stream_on = 0;
+      reset_dut(4);
+
+      // Move every plain read-write register away from its reset value
+      foreach (reg_map[k]) begin
+        if (reg_map[k].access != ACCESS_RW || reg_map[k].directed) continue;
+        data = legal_pattern(reg_map[k].name, rng.next32());
+        reg_access(reg_label(reg_map[k]), 1, reg_address(reg_map[k]), data, 0);
+      end
+      snapshot_registers(saved);
+
+      // Write ones to every read-only register
+      foreach (reg_map[k]) begin
+        if (reg_map[k].access != ACCESS_R) continue;
+        data = 32'hFFFF_FFFF;
+        reg_access({reg_label(reg_map[k]), " (read-only)"}, 1, reg_address(reg_map[k]), data, 1);
+      end
+
+      // Write every writable register with partial strobes, with the action bits set in write-only ones
+      foreach (reg_map[k]) begin
+        bit [3:0] strobes[3];
+        if (reg_map[k].access == ACCESS_R) continue;
+        strobes = '{4'b0111, 4'b1011, 4'b0001};
+        foreach (strobes[j]) begin
+          data = reg_map[k].access == ACCESS_W ? SUB_WORD_ACTION : 32'h0F0F_F0F0;
+          reg_access({reg_label(reg_map[k]), " (sub-word)"}, 1, reg_address(reg_map[k]), data, 1, -1,
+                     strobes[j]);
+        end
+      end
+
+      // Read and write every unmapped word, the reserved region included
+      unmapped_addresses(addresses);
+      $display("  top.reg_refusal: %0d unmapped word addresses", addresses.size());
+      foreach (addresses[k]) begin
+        reg_access("(unmapped)", 0, addresses[k], data, 1);
+        checks++;
+        if (data !== 0) fail($sformatf("read 0x%03h (unmapped): 0x%08h, expected 0", addresses[k], data));
+        data = 32'hFFFF_FFFF;
+        reg_access("(unmapped)", 1, addresses[k], data, 1);
+      end
+
+      // Read the reserved word of every loop channel window as zero
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        apb_transfer_t item;
+        item = '{write: 0, address: LOOP_RESERVED_FIRST + 12'(ch) * LOOP_CH_STRIDE, strobe: 4'h0, default: 0};
+        apb.transfer(item);
+        expect_equal($sformatf("reserved loop word 0x%03h", item.address), item.data, 0);
+        if (ch == 0) $display("  top.reg_refusal: reserved loop word read with PSLVERR %b (not judged)", item.error);
+      end
+      compare_snapshot(saved, "after the refused accesses");
+    endtask
+
+    // Read every register that holds its value without traffic
+    task snapshot_registers(output bit [31:0] values[$]);
+      values.delete();
+      foreach (reg_map[k]) begin
+        bit [31:0] data;
+        data = 0;
+        if (reg_map[k].access != ACCESS_W && !reg_map[k].live)
+          reg_access(reg_label(reg_map[k]), 0, reg_address(reg_map[k]), data, 0);
+        values.push_back(data);
+      end
+    endtask
+
+    task compare_snapshot(bit [31:0] saved[$], string what);
+      bit [31:0] current[$];
+      snapshot_registers(current);
+      foreach (reg_map[k]) begin
+        checks++;
+        if (current[k] !== saved[k])
+          fail($sformatf("%s %s: 0x%08h, was 0x%08h", reg_label(reg_map[k]), what, current[k], saved[k]));
+      end
+    endtask
+
+    // Count the wait states of every access class of the APB table except the PPS commits
+    task test_reg_wait_states();
+      bit [11:0] addresses[$];
+      bit [31:0] data;
+      build_reg_map();
+      stream_on = 0;
+      reset_dut(4);
+
+      // Read every register
+      foreach (reg_map[k])
+        reg_access(reg_label(reg_map[k]), 0, reg_address(reg_map[k]), data, 0,
+                   reg_map[k].name == "MEAS_DATA" ? MEAS_POP_WAIT_STATES : 1);
+
+      // Write every plain read-write and write-one-to-clear register
+      foreach (reg_map[k]) begin
+        if (!(reg_map[k].access inside {ACCESS_RW, ACCESS_RW1C}) || reg_map[k].directed) continue;
+        data = legal_pattern(reg_map[k].name, 0);
+        reg_access(reg_label(reg_map[k]), 1, reg_address(reg_map[k]), data, 0, 0);
+      end
+
+      // Time refused writes and reads
+      data = 32'hFFFF_FFFF;
+      reg_access("ID (read-only)", 1, regs.address("ID"), data, 1, 0);
+      reg_access("SCRATCH (sub-word)", 1, regs.address("SCRATCH"), data, 1, 0, 4'b0001);
+      unmapped_addresses(addresses);
+      foreach (addresses[k]) begin
+        if (k % 16 != 0 && k != addresses.size() - 1) continue;
+        reg_access("(unmapped)", 0, addresses[k], data, 1, 1);
+        data = 32'hFFFF_FFFF;
+        reg_access("(unmapped)", 1, addresses[k], data, 1, 0);
+      end
+
+      // Time write-only registers with writes that do nothing or are refused
+      data = 0;
+      reg_access("CMD_ISSUE (op 0)", 1, regs.address("CMD_ISSUE"), data, 1, 0);
+      reg_access("ACQ_CONTROL (no bit)", 1, regs.address("ACQ_CONTROL"), data, 0, 0);
+      reg_access("HO_REQUEST (START clear)", 1, regs.address("HO_REQUEST"), data, 0, 0);
+      reg_access("LOOP_PROFILE_COMMIT", 1, regs.address("LOOP_PROFILE_COMMIT"), data, 0, 0);
+      data = 1;
+      reg_access("LOOP_BIT_FIFO_FLUSH", 1, regs.address("LOOP_BIT_FIFO_FLUSH"), data, 0, 0);
+      data = 32'(regs.value("PPS_PERIOD_LO_RESET"));
+      reg_access("PPS_PERIOD_LO (shadow)", 1, regs.address("PPS_PERIOD_LO"), data, 0, 0);
+      data = 0;
+      reg_access("PPS_OFFSET_LO (shadow)", 1, regs.address("PPS_OFFSET_LO"), data, 0, 0);
+
+      // Request a handover of an empty entry well after the target was written
+      data = 32'h0000_0305;
+      reg_access("HO_TARGET", 1, regs.address("HO_TARGET"), data, 0, 0);
+      wait_cycles(10);
+      data = 1;
+      reg_access("HO_REQUEST (START, entry settled)", 1, regs.address("HO_REQUEST"), data, 1, 0);
+
+      // Request one right after the target changes, while its entry is being read
+      data = 32'h0000_0306;
+      reg_access("HO_TARGET", 1, regs.address("HO_TARGET"), data, 0, 0);
+      data = 1;
+      reg_access("HO_REQUEST (START, right after HO_TARGET)", 1, regs.address("HO_REQUEST"), data, 1, 1);
+
+      // Pop a whole measurement record
+      check_record_pop_waits();
+    endtask
+
+    task check_record_pop_waits();
+      bit [63:0] index;
+      bit [31:0] data;
+      bit refused;
+      start_traffic(0);
+      index = apply_index(now()) + 100;
+      arm_oneshot(index, refused);
+      if (refused) fail("one-shot epoch refused");
+      wait_record(index);
+      read_expect("MEAS_LEVEL", 86, "after one record");
+      for (int word = 0; word < 86; word++) begin
+        reg_access("MEAS_DATA (record word)", 0, regs.address("MEAS_DATA"), data, 0, MEAS_POP_WAIT_STATES);
+        if (word == 0) expect_equal("record header VALID", regs.get_field("REC_HEADER_VALID", data), 1);
+      end
+      read_expect("MEAS_LEVEL", 0, "after popping the record");
+    endtask
+
+    // Time the commits of the PPS period and offset, accepted and refused
+    task test_reg_pps_commit_wait();
+      bit [31:0] data;
+      bit [63:0] start;
+      stream_on = 0;
+      reset_dut(4);
+
+      // Commit the period, then refuse a period below the width plus the guard
+      data = PPS_PERIOD_LO_RESET;
+      reg_access("PPS_PERIOD_LO", 1, regs.address("PPS_PERIOD_LO"), data, 0, 0);
+      data = PPS_PERIOD_HI_RESET;
+      reg_access("PPS_PERIOD_HI (commit)", 1, regs.address("PPS_PERIOD_HI"), data, 0, COMMIT_WAIT_STATES);
+      data = 1;
+      reg_access("PPS_PERIOD_LO", 1, regs.address("PPS_PERIOD_LO"), data, 0, 0);
+      data = 0;
+      reg_access("PPS_PERIOD_HI (refused commit)", 1, regs.address("PPS_PERIOD_HI"), data, 1, COMMIT_WAIT_STATES);
+
+      // Refuse an offset commit while disabled
+      reg_access("PPS_OFFSET_HI (refused commit)", 1, regs.address("PPS_OFFSET_HI"), data, 1, COMMIT_WAIT_STATES);
+
+      // Enable and commit an offset
+      start = 64'(now() + 200_000);
+      write_reg("PPS_START_LO", start[31:0]);
+      write_reg("PPS_START_HI", start[63:32]);
+      write_reg("PPS_CONTROL", 1);
+      data = 32'h0001_0000;
+      reg_access("PPS_OFFSET_LO", 1, regs.address("PPS_OFFSET_LO"), data, 0, 0);
+      data = 0;
+      reg_access("PPS_OFFSET_HI (commit)", 1, regs.address("PPS_OFFSET_HI"), data, 0, COMMIT_WAIT_STATES);
+      write_reg("PPS_CONTROL", 0);
+    endtask
