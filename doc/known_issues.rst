@@ -28,6 +28,23 @@ Failing tests
        detected, because at T = 1 ms the leak of PRN 2 on its own line reaches the weak satellite's
        cell (370 Hz away) and raises that cell's second peak, so no candidate of PRN 13 passes the
        ratio test and the check never examines it. The RTL matches the model in every entry.
+   * - ``top.reg_pps_commit_wait``
+     - Expects two wait states on every write of ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI``
+       (``o_pready`` in the third access cycle), the commit timing that the PPS commit is being moved
+       to. The design and the APB table of the interface specification (APB4 slave) still give one
+       wait state, so all four timed commits, accepted and refused, complete one cycle early.
+   * - ``regs.LOOP_PROFILE_COEFFICIENTS``
+     - The header defines the shared layout of ``PROFILEp_PLL_C0`` to ``PROFILEp_DLL_C1`` as
+       ``MRL_LOOP_COEF_MANT`` and ``MRL_LOOP_COEF_SHIFT``. The naming rule of the interface
+       specification (Register map) gives ``MRL_LOOP_PROFILE_PLL_C0_MANT_MASK`` and so on, and the
+       loop register section names no common layout. The bit positions match.
+   * - ``regs.LOOP_BIT_FIFO_DROPPED``
+     - The loop register section (Data-bit FIFO) names the field of ``BIT_FIFO_DROPPED``
+       ``dropped``, and the header names it ``COUNT`` (``MRL_LOOP_BIT_FIFO_DROPPED_COUNT_MASK``).
+       The bit positions match.
+   * - ``regs.LOOP_BIT_FIFO_FLUSH``
+     - The loop register section (Data-bit FIFO) gives ``BIT_FIFO_FLUSH`` a field ``flush`` at
+       bit 0, which has no mask or shift in the header.
 
 Mutants
 -------
@@ -251,3 +268,19 @@ Weaknesses and untested paths
      - With N = 1 the margin must be at least 128, since a noise maximum reaches about 8 floors. The
        check then also demotes a real satellite whose peak is under 8 floors next to a strong one.
        Only the two strongest detected PRNs are predicted.
+   * - Access types in the register header
+     - The header carries no access types, so ``scripts/check_regs.py`` compares offsets, fields,
+       reset values and stated constants only. Access is checked at the pins by ``top.reg_readback``
+       and ``top.reg_refusal``.
+   * - Acquisition register reset values
+     - The acquisition register section gives no reset values. ``top.reg_reset`` reads every
+       acquisition register after reset without an error and prints its value, but does not judge it.
+   * - Reserved word of the loop channel windows
+     - The loop register section says that the word at 0x11C+0x20c is reserved and reads as zero,
+       while the loop part of the interface specification refuses every address that the section
+       does not list. ``top.reg_refusal`` checks that the word reads 0 and prints PSLVERR without
+       judging it (the last run read it without an error), and no test writes it.
+   * - Register tests without traffic
+     - The register tests run with the sample stream stopped, so no source sets a status bit, the
+       counters hold still and only one measurement record is popped. The refused accesses are not
+       repeated while channels, epochs or PPS edges are running.

@@ -270,6 +270,57 @@ Tests
        ``CN0_SUM`` whose window holds a normalized prompt I of 0 is printed and not compared,
        because the specification does not define the sign of 0 in the power ratio
      - loss of lock, loop status
+   * - reg_reset
+     - Every register of the interface specification read right after reset through its header
+       offset, each channel and profile copy included: the value of its table, 0 for the write-only
+       registers, the dump length of 1 in every profile, 0x30 in ``HO_STATUS``, and ``TIME_CYCLE_LO``
+       equal to its access cycle. The acquisition registers, which have no reset values in the
+       specification, are read and printed
+     - APB, reset
+   * - reg_readback
+     - Every plain read-write register written with all ones, all zeros, two fixed patterns and two
+       seeded random patterns (with the address folded into the last four), all of them written
+       before any is read back, so an aliased address shows. Each must read back its specified bits
+       and 0 in the rest. W1C registers written with ones must read 0, and write-only registers
+       must read 0. ``EPOCH_CONTROL`` is armed, read back and disarmed, with ``EPOCH_NEXT`` equal to
+       the first index and one-shot index writes refused while armed. The PPS period must read the
+       committed value and not the shadow, a period below the width plus the guard must be refused,
+       an enable with a start inside the guard must be refused, ``PPS_WIDTH`` and ``PPS_GUARD``
+       writes must be refused while enabled, an applied offset of 3.5 cycles must move
+       ``PPS_NEXT`` and ``PPS_NEXT_FRAC`` and leave ``PPS_OFFSET`` at 0, and an offset committed
+       inside the guard must read back as pending
+     - APB, PPS
+   * - reg_refusal
+     - With every read-write register away from its reset value, a write of ones to every
+       read-only register, three partial strobe patterns on every writable register (the start bits
+       set in the write-only ones), and a read and a write of every word address that no register
+       occupies (734, the reserved region included) must each give PSLVERR and, for reads, data 0.
+       Every readable register must then read as before
+     - APB
+   * - reg_wait_states
+     - ``o_pready`` in the access cycle of the APB table for a read of every register (second cycle,
+       third for ``MEAS_DATA``, empty and with 86 words of a record), a write of every read-write and
+       W1C register, refused writes to read-only, unmapped and sub-word targets (first cycle),
+       refused reads of unmapped words (second cycle), the shadow writes of the PPS low words, and
+       ``HO_REQUEST`` with ``START`` set long after ``HO_TARGET`` (first cycle) and right after it
+       (second cycle). ``o_pslverr`` only with ``o_pready`` is checked in every cycle of every test
+     - APB
+   * - reg_pps_commit_wait
+     - ``o_pready`` in the third access cycle for writes of ``PPS_PERIOD_HI`` and ``PPS_OFFSET_HI``,
+       accepted and refused, with PPS disabled and enabled
+     - APB, PPS
+
+Register header check
+=====================
+
+``make lint`` runs ``scripts/check_regs.py``, which reads the register tables and the numbers stated
+in the text of the interface specification and compares them with ``include/mrl_regs.h``. It checks
+every offset and indexed macro, every field mask and shift, every reset value that the header
+carries, the interrupt bits, the record layout, the enumerations and the stated sizes. A field
+without a name, or named like its register, may be defined as ``MRL_<NAME>_MASK``. A header line that
+it cannot parse, a table row it cannot read and a header name that no table or stated number covers
+are failures. A difference that is listed in the known issues under its ``regs.<name>`` is reported
+and does not fail the run.
 
 Cover points
 ============
@@ -411,12 +462,22 @@ handover_cmd_refusal PASS        14         0       0     0 0 (0)               
 data_bits_short      PASS       755 5,482,839       0   174 174 (8)                   3,440,345
 data_bits_long       PASS       435 5,482,746       0    94 94 (8)                    3,440,345
 lock_lost            PASS       137 1,636,499       0    98 98 (4)                    2,057,138
+reg_reset            PASS       533         0       0     0 0 (0)                           829
+reg_readback         PASS     1,352         0       0     0 0 (0)                        20,503
+reg_refusal          PASS     3,543         0       0     0 0 (0)                         6,362
+reg_wait_states      PASS     1,086         0       0     0 0 (0)                         2,306
+reg_pps_commit_wait  FAIL        14         0       0     0 0 (0)                            32
 ==================== ====== ======= ========= ======= ===== ======================= ===========
 
 The lock_lost row comes from a later run of ``make test-top`` with the default seed, in which every
 test passed in 352 seconds of processor time. The other rows were not refreshed from that run. Run
 alone (``make test-top TOP_TESTS=lock_lost``), the test draws other satellites and takes about 2.9
 million cycles and 80 to 90 seconds of processor time.
+
+The five ``reg_`` rows come from a run of ``make test-top BUILD_JOBS=2`` with the default seed, in
+which the 21 tests above passed again and the run took 461 seconds of processor time and 621 seconds
+of wall time. ``reg_pps_commit_wait`` fails with 4 errors (every commit completes after one wait
+state, not two) and is listed in the known issues.
 
 Limits
 ======
