@@ -218,12 +218,60 @@
       return pattern;
     endfunction
 
-    // Read every register right after reset
+    // Move every register it can away from its reset value with channels, epochs and events running
+    task dirty_registers();
+      bit [63:0] last_start;
+      bit [31:0] data;
+      bit refused;
+      int moved;
+      start_traffic(2);
+      start_channels(0, 3, 100, last_start);
+      arm_oneshot(last_start + 50, refused);
+      event_pulse(4, 100);
+      wait_record(last_start + 50);
+
+      // Write patterns behind the model's back, so stop comparing with it until the reset
+      check_visits = 0;
+      check_dumps = 0;
+      check_pps = 0;
+      foreach (reg_map[k]) begin
+        if (reg_map[k].access != ACCESS_RW || reg_map[k].directed) continue;
+        data = legal_pattern(reg_map[k].name, rng.next32() | 32'h0000_0100);
+        reg_access(reg_label(reg_map[k]), 1, reg_address(reg_map[k]), data, 0);
+      end
+
+      // Enable PPS with a far edge and arm both epoch schedules
+      write_reg("PPS_WIDTH", 1000);
+      write_reg("PPS_GUARD", 100);
+      write_reg("PPS_START_LO", 32'(now() + 1_000_000));
+      write_reg("PPS_START_HI", 0);
+      write_reg("PPS_CONTROL", 1);
+      write_reg("PPS_PERIOD_LO", 32'h1234_5678);
+      write_reg("PPS_PERIOD_HI", 32'h0000_0123);
+      write_reg("EPOCH_FIRST_HI", 32'h0000_0100);
+      write_reg("EPOCH_ONESHOT_HI", 32'h0000_0100);
+      write_reg("EPOCH_CONTROL", 3);
+
+      // Count the registers that no longer read their reset value
+      moved = 0;
+      foreach (reg_map[k]) begin
+        if (reg_map[k].access == ACCESS_W || reg_map[k].live || !reg_map[k].reset_given) continue;
+        reg_access(reg_label(reg_map[k]), 0, reg_address(reg_map[k]), data, 0);
+        if (data != reg_map[k].reset) moved++;
+      end
+      $display("  top.reg_reset: %0d registers read other than their reset value before the reset", moved);
+    endtask
+
+    // Read every register right after a reset in mid-traffic
     task test_reg_reset();
       apb_transfer_t item;
       build_reg_map();
-      stream_on = 0;
+      dirty_registers();
       reset_dut(4);
+      stream_on = 0;
+      check_visits = 1;
+      check_dumps = 1;
+      check_pps = 1;
       foreach (reg_map[k]) begin
         reg_entry_t entry;
         bit [31:0] data;
