@@ -281,6 +281,7 @@ Weaknesses and untested paths
        does not list. ``top.reg_refusal`` checks that the word reads 0 and prints PSLVERR without
        judging it (the last run read it without an error), and no test writes it.
    * - Register tests without traffic
-     - The register tests run with the sample stream stopped, so no source sets a status bit, the
-       counters hold still and only one measurement record is popped. The refused accesses are not
-       repeated while channels, epochs or PPS edges are running.
+     - Only ``top.reg_reset`` runs channels, epochs and events before its reset. The read-back,
+       refusal and wait-state tests run with the sample stream stopped, so no source sets a status
+       bit, the counters hold still and only one measurement record is popped. The refused accesses
+       are not repeated while channels, epochs or PPS edges are running.

@@ -273,8 +273,8 @@ Tests
    * - reg_reset
      - Four channels are started in track, a measurement record and an event entry are left in their
        FIFOs, every plain read-write register is written with a seeded pattern, PPS is enabled, a PPS
-       period committed and both epoch schedules armed (82 registers then read other than their reset
-       value). After a reset in this traffic, every register of the interface specification is read
+       period committed and both epoch schedules armed (80 registers then read other than their reset
+       value in the last run). After a reset in this traffic, every register of the interface specification is read
        through its header offset, each channel and profile copy included: the value of its table, 0 for the write-only
        registers, the dump length of 1 in every profile, 0x30 in ``HO_STATUS``, and ``TIME_CYCLE_LO``
        equal to its access cycle. The acquisition registers, which have no reset values in the
@@ -465,7 +465,7 @@ handover_cmd_refusal PASS        14         0       0     0 0 (0)               
 data_bits_short      PASS       755 5,482,839       0   174 174 (8)                   3,440,345
 data_bits_long       PASS       435 5,482,746       0    94 94 (8)                    3,440,345
 lock_lost            PASS       137 1,636,499       0    98 98 (4)                    2,057,138
-reg_reset            PASS       857     4,129       0     0 0 (0)                        10,415
+reg_reset            PASS       857     4,187       0     0 0 (0)                        10,420
 reg_readback         PASS     1,352         0       0     0 0 (0)                        20,503
 reg_refusal          PASS     3,543         0       0     0 0 (0)                         6,362
 reg_wait_states      PASS     1,086         0       0     0 0 (0)                         2,306
@@ -477,12 +477,11 @@ test passed in 352 seconds of processor time. The other rows were not refreshed 
 alone (``make test-top TOP_TESTS=lock_lost``), the test draws other satellites and takes about 2.9
 million cycles and 80 to 90 seconds of processor time.
 
-The five ``reg_`` rows come from ``make test-top BUILD_JOBS=2 TOP_TESTS=reg_reset,reg_readback,reg_refusal,reg_wait_states,reg_pps_commit_wait``
-with the default seed. A whole ``make test-top BUILD_JOBS=2`` run just before, with an earlier
-``reg_reset`` that read the registers after a reset without traffic, passed the 21 tests above and
-the four other ``reg_`` tests in 461 seconds of processor time and 621 seconds of wall time. The
-four passing ``reg_`` tests also passed with seeds 1, 77 and 4242. ``reg_pps_commit_wait`` fails with
-4 errors (every commit completes after one wait state, not two) and is listed in the known issues.
+The five ``reg_`` rows come from a later run of ``make test-top BUILD_JOBS=2`` with the default
+seed and the bench already built, in which the 21 tests above passed again, in 358 seconds of
+processor time and 428 seconds of wall time. The four passing ``reg_`` tests also passed alone with
+seeds 1, 77 and 4242. ``reg_pps_commit_wait`` fails with 4 errors (every commit completes after one
+wait state, not two) and is listed in the known issues.
 
 Limits
 ======

@@ -7,7 +7,7 @@
       ACCESS_RW1C
     } reg_access_e;
 
-    // One register of the map as the interface specification lists it
+    // Hold one register as the interface specification lists it
     typedef struct {
       string name;
       int index;
@@ -174,7 +174,7 @@
       return entry.index < 0 ? entry.name : $sformatf("%s(%0d)", entry.name, entry.index);
     endfunction
 
-    // Word addresses that no register of the map occupies, less the reserved loop status words
+    // List the word addresses that no register occupies, less the reserved loop status words
     function void unmapped_addresses(output bit [11:0] addresses[$]);
       bit mapped[bit [11:0]];
       foreach (reg_map[k]) mapped[reg_address(reg_map[k])] = 1;
@@ -211,7 +211,7 @@
         fail($sformatf("read %s %s: 0x%08h, expected 0x%08h", reg_label(entry), what, data, expected));
     endtask
 
-    // Keep pattern writes inside the refusal rules of the registers that have them
+    // Keep pattern writes inside the refusal rules of their registers
     function bit [31:0] legal_pattern(string name, bit [31:0] pattern);
       if ((name == "EPOCH_PERIOD" || name == "PPS_WIDTH" || name == "PPS_GUARD") && pattern < 32)
         return pattern | 32'h8000_0000;
