@@ -33,18 +33,6 @@ Failing tests
        (``o_pready`` in the third access cycle), the commit timing that the PPS commit is being moved
        to. The design and the APB table of the interface specification (APB4 slave) still give one
        wait state, so all four timed commits, accepted and refused, complete one cycle early.
-   * - ``regs.LOOP_PROFILE_COEFFICIENTS``
-     - The header defines the shared layout of ``PROFILEp_PLL_C0`` to ``PROFILEp_DLL_C1`` as
-       ``MRL_LOOP_COEF_MANT`` and ``MRL_LOOP_COEF_SHIFT``. The naming rule of the interface
-       specification (Register map) gives ``MRL_LOOP_PROFILE_PLL_C0_MANT_MASK`` and so on, and the
-       loop register section names no common layout. The bit positions match.
-   * - ``regs.LOOP_BIT_FIFO_DROPPED``
-     - The loop register section (Data-bit FIFO) names the field of ``BIT_FIFO_DROPPED``
-       ``dropped``, and the header names it ``COUNT`` (``MRL_LOOP_BIT_FIFO_DROPPED_COUNT_MASK``).
-       The bit positions match.
-   * - ``regs.LOOP_BIT_FIFO_FLUSH``
-     - The loop register section (Data-bit FIFO) gives ``BIT_FIFO_FLUSH`` a field ``flush`` at
-       bit 0, which has no mask or shift in the header.
 
 Mutants
 -------

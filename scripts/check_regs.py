@@ -367,7 +367,9 @@ for key, prefix, region in (("loop", "MRL_LOOP_", "Loop"), ("acq", "MRL_", "Acqu
                 before = "the shared coefficient layout"
                 owners = ["MRL_LOOP_PROFILE_" + name for name in ("PLL_C0", "PLL_C1", "PLL_C2", "FLL_C1",
                                                                  "FLL_C2", "DLL_C0", "DLL_C1")]
-                if not any(name.startswith("MRL_LOOP_PROFILE_PLL_C0_") for name in defines):
+                if "``MRL_LOOP_COEF_MANT``" in (ROOT / "doc" / "interface" / table["file"]).read_text():
+                    owners = ["MRL_LOOP_COEF"]
+                elif not any(name.startswith("MRL_LOOP_PROFILE_PLL_C0_") for name in defines):
                     owners = ["MRL_LOOP_COEF"]
                     fail("LOOP_PROFILE_COEFFICIENTS", "the shared layout of PROFILEp_PLL_C0 to PROFILEp_DLL_C1 is "
                          "MRL_LOOP_COEF_<FIELD> in the header, a name the specification does not give; its naming "

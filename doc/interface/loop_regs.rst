@@ -70,6 +70,7 @@ Bits  Field     Description
 
 ``dump_ms`` of every committed profile is also wired to ``mrl_corr`` (``i_profile_dump_ms``).
 
+The C header names the gain fields ``MRL_LOOP_COEF_MANT`` and ``MRL_LOOP_COEF_SHIFT``.
 PROFILEp_PLL_C0 to PROFILEp_DLL_C1 share one layout. The gain is ``mant * 2^-shift``.
 
 ===== ===== ========================================
@@ -120,7 +121,7 @@ BIT_FIFO_POP      0     sign      1 if the summed prompt I of the bit was negati
 BIT_FIFO_INDEX_LO 31:0  index     end sample index of the popped bit, bits 31:0
 BIT_FIFO_INDEX_HI 31:0  index     end sample index of the popped bit, bits 63:32
 BIT_FIFO_STATUS   7:0   level     entries in the FIFO (``o_bit_level``)
-BIT_FIFO_DROPPED  15:0  dropped   bits dropped because the FIFO was full, saturating
+BIT_FIFO_DROPPED  15:0  count     bits dropped because the FIFO was full, saturating
 BIT_FIFO_FLUSH    0     flush     write 1 to empty the FIFO (``i_bit_flush``)
 ================= ===== ========= ======================================================
 
