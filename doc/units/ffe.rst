@@ -3,7 +3,8 @@ Fine frequency and handover
 
 ``mrl_ffe`` turns an acquisition result into a tracking channel. A start engine works out the
 start command of one request at a time, a dump engine serves the acquire-mode mailboxes of all
-channels, and a small context per channel holds the run between the two. Throughput is low (one
+channels, and a small context per channel holds the run between the two. The working sums of
+each channel are kept in one SRAM macro behind ``mrl_ram_1p``. Throughput is low (one
 request every few microseconds, at most 16 dumps per ms), so both engines are sequenced and share
 iterative arithmetic units instead of multipliers. The interface specification gives the
 arithmetic and the port behaviour bit-exactly. This section describes how the unit is built and
@@ -15,9 +16,10 @@ Structure
 ==================== ===========================================================================
 Module               Contents
 ==================== ===========================================================================
-``mrl_ffe``          request check, channel contexts and outcomes, command and update ports
+``mrl_ffe``          request check, channel states, tags and outcomes, command and update ports
 ``mrl_ffe_start``    start engine: carrier aiding, peak interpolation, code period, start epoch
-``mrl_ffe_dump``     mailbox scan, prompt power and phase, median flip test, frequency correction
+``mrl_ffe_dump``     mailbox scan, sums RAM, prompt power and phase, median flip test, frequency
+                     correction
 ``mrl_ffe_mult``     shift-add multiplier, one multiplier bit per cycle
 ``mrl_ffe_sqrt``     integer square root, one root bit per cycle
 ``mrl_cordic``       shared vectoring CORDIC (own copy in ``mrl_ffe_dump``)
@@ -64,19 +66,44 @@ sum, and two more multiplies for the correction and the carrier aiding. It takes
 fifth sums that arrive together are all answered within 1,900 cycles, well inside the 1,024-sample
 (5,120-cycle) update delay.
 
-The engine reads the context of its channel when it captures the dump, works on a copy, and hands
-the updated copy back in one commit cycle. The top level writes it only after the run tag checks of
-the interface specification. No other writer can touch a context in the acquire state except the
-idle and late-start pulses, and those also block the commit in their own cycle.
+The engine takes the state and tag of its channel when it captures the dump. It reads the
+channel's three sums words while the first square runs, updates them in its own registers when the
+angle is ready, and offers the commit in one cycle. The top level keeps the commit only after the
+run tag checks of the interface specification, and the engine then writes the three words back in
+the three cycles that follow. The fifth sum ends the run, so its words are never written back.
 
 Channel contexts
 ----------------
 
-Each channel keeps its state, run tag, carrier step, sum count, last phase, three phase steps and
-the power sum (about 190 flops), and the outcome and PRN of its last handover. Writes to one
-context come from one place per cycle, in this priority: late start, idle, request, start issue,
-start cancel and dump commit. Only one channel can be in the starting state at a time, which an
-assertion checks.
+Each channel keeps its state and run tag in flops, with the outcome and PRN of its last handover,
+because the status port shows every channel at once. Writes to one context come from one place per
+cycle, in this priority: late start, idle, request, start issue, start cancel and the commit of a
+fifth sum. Only one channel can be in the starting state at a time, which an assertion checks.
+
+The working sums are in a 64 × 64 single-port RAM (``RM_IHPSG13_1P_64x64_c2_bm_bist``), four
+addresses per channel, of which three are used:
+
+====== ============================================== =====
+Word   Fields                                         Bits
+====== ============================================== =====
+0      carrier step, sum count, last phase            55
+1      the three phase steps                          60
+2      power sum                                      54
+====== ============================================== =====
+
+The port serves three users, in this priority:
+
+* the write-back of a kept commit, in the three cycles after the commit,
+* the reads of a dump in service, in the first three cycles of the prompt I square,
+* the start write, which sets word 0 to the carrier step of the start command with a zero count.
+
+The next service cannot reach its reads until the fourth cycle after a commit, so the write-back
+and the reads never meet, and a start waits at most six cycles. The start writes only word 0, so
+the engine takes the power sum as zero while the count is zero. The old phase and phase steps of
+the previous run are never used, because the first sum of a run writes no phase step and the fifth
+reads only steps written by the second to fourth. A start write is pending for a few cycles only,
+while the channel's first dump comes at least 1 ms later, and an assertion checks that no read
+meets a pending start of the same channel.
 
 Integration
 -----------
@@ -125,4 +152,6 @@ The modules check that no iterative unit is started while busy, that the epoch a
 7 steps, that the peak fraction stays within half a sample, that the start sample is never before
 N(u) + H, that a start is sent only into a free slot of an idle channel, that every update leaves
 before its apply sample, that each dump is served within 256 cycles, and that every served sum is
-1 ms long.
+1 ms long. On the sums RAM they check that a write-back never meets a read, that a start write
+never finds another one pending or meets a read of its own channel, and that all three words are
+loaded before the angle step.

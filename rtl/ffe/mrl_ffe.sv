@@ -63,7 +63,8 @@ module mrl_ffe
 
   // Request check
   channel_t      target;
-  sample_index_t age;
+  sample_index_t held_age;
+  sample_index_t strobe_age;
   logic          stale;
   logic          start_busy;
   logic          accept;
@@ -71,8 +72,12 @@ module mrl_ffe
   ffe_request_t  request;
 
   assign target = i_cfg.channel;
-  assign age = next_index - i_result.snap_start_index;
-  assign stale = age >= sample_index_t'(1) << AGE_W;
+  // Compare the age from the strobe's own index against one less than the limit, to keep the
+  // increment of the next index off the path to the refusal ports
+  assign held_age = next_index_r - i_result.snap_start_index;
+  assign strobe_age = i_bb_index - i_result.snap_start_index;
+  assign stale = i_bb_valid ? strobe_age >= (sample_index_t'(1) << AGE_W) - 1'b1 && strobe_age != '1
+               : held_age >= sample_index_t'(1) << AGE_W;
 
   always_comb begin
     if (start_busy) refusal = REFUSE_START_BUSY;
@@ -103,9 +108,11 @@ module mrl_ffe
   end
 
   // Start engine
-  logic    start_ready;
-  ch_cmd_t start_cmd;
-  logic    start_release;
+  logic     start_ready;
+  ch_cmd_t  start_cmd;
+  logic     start_release;
+  channel_t start_channel;
+  logic     start_issue;
 
   mrl_ffe_start u_start (
       .i_clk    (i_clk),
@@ -123,7 +130,7 @@ module mrl_ffe
   logic                      commit;
   channel_t                  commit_channel;
   run_tag_t                  commit_tag;
-  ffe_context_t              commit_context;
+  logic                      commit_keep;
   logic                      commit_final;
   logic                      commit_weak;
   logic signed   [NCO_W-1:0] commit_carrier;
@@ -139,10 +146,13 @@ module mrl_ffe
       .o_mbox_pop       (o_mbox_pop),
       .i_context        (context_r[dump_channel]),
       .i_power_threshold(i_cfg.power_threshold),
+      .i_start_write    (start_issue),
+      .i_start_channel  (start_channel),
+      .i_start_carrier  (start_cmd.carrier_step),
       .o_commit         (commit),
       .o_commit_channel (commit_channel),
       .o_commit_tag     (commit_tag),
-      .o_commit_context (commit_context),
+      .i_commit_keep    (commit_keep),
       .o_commit_final   (commit_final),
       .o_commit_weak    (commit_weak),
       .o_carrier_step   (commit_carrier),
@@ -161,15 +171,14 @@ module mrl_ffe
                         && context_r[commit_channel].tag == commit_tag
                         && i_ch_status[commit_channel].tag == commit_tag
                         && !i_went_idle[commit_channel] && !i_late_start[commit_channel];
+  assign commit_keep = commit_valid && !commit_final;
   assign finish_done = commit_valid && commit_final && !commit_weak;
   assign finish_weak = commit_valid && commit_final && commit_weak;
 
   // Issue the start when the port and the channel slot are free and the channel is still idle
-  channel_t start_channel;
-  logic     start_live;
-  logic     start_clear;
-  logic     start_issue;
-  logic     start_cancel;
+  logic start_live;
+  logic start_clear;
+  logic start_cancel;
 
   assign start_channel = start_cmd.channel;
   assign start_live = context_r[start_channel].state == FFE_STARTING && !i_went_idle[start_channel];
@@ -237,20 +246,14 @@ module mrl_ffe
           outcome_r[c] <= OUTCOME_NONE;
           prn_r[c] <= i_cfg.prn;
         end else if (start_issue && start_channel == CHANNEL_W'(c)) begin
-          context_r[c] <= '0;
           context_r[c].state <= FFE_ACQUIRE;
-          context_r[c].tag <= i_ch_status[c].tag + 1'b1;
-          context_r[c].carrier_step <= start_cmd.carrier_step;
+          context_r[c].tag   <= i_ch_status[c].tag + 1'b1;
         end else if (start_cancel && start_channel == CHANNEL_W'(c) && start_live) begin
           context_r[c].state <= FFE_IDLE;
           outcome_r[c] <= OUTCOME_CANCELLED;
-        end else if (commit_valid && commit_channel == CHANNEL_W'(c)) begin
-          if (commit_final) begin
-            context_r[c].state <= FFE_IDLE;
-            outcome_r[c] <= commit_weak ? OUTCOME_WEAK : OUTCOME_DONE;
-          end else begin
-            context_r[c] <= commit_context;
-          end
+        end else if (commit_valid && commit_final && commit_channel == CHANNEL_W'(c)) begin
+          context_r[c].state <= FFE_IDLE;
+          outcome_r[c] <= commit_weak ? OUTCOME_WEAK : OUTCOME_DONE;
         end
       end
     end

@@ -12,10 +12,13 @@ module mrl_ffe_dump
     output logic                                  o_mbox_pop,
     input  ffe_context_t                          i_context,
     input  logic          [POWER_THRESHOLD_W-1:0] i_power_threshold,
+    input  logic                                  i_start_write,
+    input  channel_t                              i_start_channel,
+    input  logic signed   [            NCO_W-1:0] i_start_carrier,
     output logic                                  o_commit,
     output channel_t                              o_commit_channel,
     output run_tag_t                              o_commit_tag,
-    output ffe_context_t                          o_commit_context,
+    input  logic                                  i_commit_keep,
     output logic                                  o_commit_final,
     output logic                                  o_commit_weak,
     output logic signed   [            NCO_W-1:0] o_carrier_step,
@@ -31,6 +34,8 @@ module mrl_ffe_dump
   localparam int AID_PRODUCT_W = NCO_W + 17;
   localparam int SERVICE_LIMIT = 256;
   localparam int SERVICE_W = 9;
+  localparam int FIRST_WORD_W = NCO_W + SUM_COUNT_W + ANGLE_W;
+  localparam int DIFFERENCES_W = ANGLE_W * (PROMPT_SUMS - 2);
   localparam logic [PROMPT_W-1:0] PROMPT_MAX = '1;
   localparam logic signed [NCO_W-1:0] CARRIER_MAX = 32'sh7FFF_FFFF;
   localparam logic signed [NCO_W-1:0] CARRIER_MIN = 32'sh8000_0000;
@@ -61,13 +66,13 @@ module mrl_ffe_dump
   dump_t                                          dump_r;
   /* verilator lint_on UNUSEDSIGNAL */
   ffe_context_t                                   context_r;
-  ffe_context_t                                   commit_context_r;
+  ffe_sums_t                                      sums_r;
   logic                                           rotated_r;
   logic         [PROMPT_POWER_W-1:0]              power_r;
   logic         [   PROMPT_SUMS-2:0][ANGLE_W-1:0] difference_r;
-  logic signed  [       ANGLE_W-1:0]              sorted_r         [PROMPT_SUMS-1];
+  logic signed  [       ANGLE_W-1:0]              sorted_r        [PROMPT_SUMS-1];
   logic signed  [         ANGLE_W:0]              median_r;
-  logic signed  [   CORRECTED_W-1:0]              corrected_r      [PROMPT_SUMS-1];
+  logic signed  [   CORRECTED_W-1:0]              corrected_r     [PROMPT_SUMS-1];
   logic signed  [    WEIGHTED_W-1:0]              weighted_r;
   logic signed  [         NCO_W-1:0]              carrier_r;
   logic         [         NCO_W-1:0]              code_r;
@@ -129,6 +134,74 @@ module mrl_ffe_dump
       .o_angle    (cordic_angle)
   );
 
+  // Sums RAM port, shared by the write-back of a kept sum, the reads of a dump and a start
+  logic                                   sums_en;
+  logic                                   sums_we;
+  logic [CHANNEL_W+SUMS_WORD_INDEX_W-1:0] sums_addr;
+  logic [                SUMS_WORD_W-1:0] sums_wdata;
+  // No word fills the top four bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [                SUMS_WORD_W-1:0] sums_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mrl_ram_1p #(
+      .DEPTH(SUMS_DEPTH),
+      .WIDTH(SUMS_WORD_W)
+  ) u_sums (
+      .i_clk  (i_clk),
+      .i_en   (sums_en),
+      .i_we   (sums_we),
+      .i_addr (sums_addr),
+      .i_wdata(sums_wdata),
+      .o_rdata(sums_rdata)
+  );
+
+  logic                                write_back_r;
+  logic        [SUMS_WORD_INDEX_W-1:0] write_word_r;
+  channel_t                            write_channel_r;
+  logic                                reading;
+  logic        [SUMS_WORD_INDEX_W-1:0] read_word_r;
+  logic                                loaded_r;
+  logic        [SUMS_WORD_INDEX_W-1:0] loaded_word_r;
+  logic                                start_pending_r;
+  channel_t                            start_channel_r;
+  logic signed [            NCO_W-1:0] start_carrier_r;
+  logic                                start_writing;
+
+  assign reading = state_r == S_SQUARE_I && read_word_r != SUMS_WORD_INDEX_W'(SUMS_WORDS);
+  assign start_writing = start_pending_r && !write_back_r && !reading;
+
+  // Give the port to the write-back, then the reads, then a start, which waits at most six cycles
+  always_comb begin
+    sums_en = 1'b0;
+    sums_we = 1'b0;
+    sums_addr = '0;
+    sums_wdata = '0;
+    if (write_back_r) begin
+      sums_en = 1'b1;
+      sums_we = 1'b1;
+      sums_addr = {write_channel_r, write_word_r};
+      sums_wdata = sums_word(sums_r, write_word_r);
+    end else if (reading) begin
+      sums_en   = 1'b1;
+      sums_addr = {select_r, read_word_r};
+    end else if (start_writing) begin
+      sums_en = 1'b1;
+      sums_we = 1'b1;
+      sums_addr = {start_channel_r, SUMS_WORD_INDEX_W'(0)};
+      sums_wdata = SUMS_WORD_W'({start_carrier_r, SUM_COUNT_W'(0), ANGLE_W'(0)});
+    end
+  end
+
+  function automatic logic [SUMS_WORD_W-1:0] sums_word(ffe_sums_t sums,
+                                                       logic [SUMS_WORD_INDEX_W-1:0] word);
+    case (word)
+      2'd0: return SUMS_WORD_W'({sums.carrier_step, sums.count, sums.last_angle});
+      2'd1: return SUMS_WORD_W'(sums.difference);
+      default: return SUMS_WORD_W'(sums.power_sum);
+    endcase
+  endfunction
+
   // Round-robin pick of a pending acquire-mode mailbox
   logic     pick_valid;
   channel_t pick;
@@ -164,13 +237,16 @@ module mrl_ffe_dump
   logic [ANGLE_W-1:0] difference;
 
   assign angle = ANGLE_W'(cordic_angle) + (rotated_r ? ANGLE_W'(1 << (ANGLE_W - 1)) : '0);
-  assign difference = angle - context_r.last_angle;
+  assign difference = angle - sums_r.last_angle;
 
-  // Sums with the current one
+  // Sums with the current one. A start writes only the first word, so the power sum of the
+  // first dump is taken as zero.
+  logic [POWER_SUM_W-1:0] power_before;
   logic [POWER_SUM_W-1:0] power_total;
   logic [POWER_SUM_W-1:0] power_floor;
 
-  assign power_total = context_r.power_sum + POWER_SUM_W'(power_r);
+  assign power_before = sums_r.count == '0 ? '0 : sums_r.power_sum;
+  assign power_total = power_before + POWER_SUM_W'(power_r);
   assign power_floor = POWER_SUM_W'({
     (POWER_THRESHOLD_W + 3)'(i_power_threshold) * 3'd5, THRESHOLD_SHIFT'(0)
   });
@@ -213,7 +289,7 @@ module mrl_ffe_dump
       {1'b0, mult_product[SCALED_W-2:0]}
   );
   assign correction = NCO_W'((scaled + SCALED_W'(1 <<< (FREQ_SCALE_SHIFT - 1))) >>> FREQ_SCALE_SHIFT);
-  assign carrier_sum = (NCO_W + 2)'(context_r.carrier_step) + (NCO_W + 2)'(correction);
+  assign carrier_sum = (NCO_W + 2)'(sums_r.carrier_step) + (NCO_W + 2)'(correction);
   assign carrier_new = carrier_sum > (NCO_W + 2)'(CARRIER_MAX) ? CARRIER_MAX
                      : carrier_sum < (NCO_W + 2)'(CARRIER_MIN) ? CARRIER_MIN
                      : NCO_W'(carrier_sum);
@@ -265,7 +341,16 @@ module mrl_ffe_dump
       next_r <= '0;
       dump_r <= '0;
       context_r <= '0;
-      commit_context_r <= '0;
+      sums_r <= '0;
+      write_back_r <= 1'b0;
+      write_word_r <= '0;
+      write_channel_r <= '0;
+      read_word_r <= '0;
+      loaded_r <= 1'b0;
+      loaded_word_r <= '0;
+      start_pending_r <= 1'b0;
+      start_channel_r <= '0;
+      start_carrier_r <= '0;
       rotated_r <= 1'b0;
       power_r <= '0;
       difference_r <= '0;
@@ -283,6 +368,38 @@ module mrl_ffe_dump
     end else begin
       if (state_r == S_SCAN || state_r == S_CAPTURE) service_count_r <= '0;
       else service_count_r <= service_count_r + 1'b1;
+
+      // Write a kept sum back over the three cycles after its commit
+      if (o_commit && i_commit_keep) begin
+        write_back_r <= 1'b1;
+        write_word_r <= '0;
+        write_channel_r <= select_r;
+      end else if (write_back_r) begin
+        write_back_r <= write_word_r != SUMS_WORD_INDEX_W'(SUMS_WORDS - 1);
+        write_word_r <= write_word_r + 1'b1;
+      end
+
+      // Read the sums of the channel while its prompt I is squared
+      if (state_r == S_CHECK) read_word_r <= '0;
+      else if (reading) read_word_r <= read_word_r + 1'b1;
+      loaded_r <= reading;
+      loaded_word_r <= read_word_r;
+      if (loaded_r) begin
+        case (loaded_word_r)
+          2'd0: {sums_r.carrier_step, sums_r.count, sums_r.last_angle} <= FIRST_WORD_W'(sums_rdata);
+          2'd1: sums_r.difference <= DIFFERENCES_W'(sums_rdata);
+          default: sums_r.power_sum <= POWER_SUM_W'(sums_rdata);
+        endcase
+      end
+
+      // Hold a start until the port is free
+      if (i_start_write) begin
+        start_pending_r <= 1'b1;
+        start_channel_r <= i_start_channel;
+        start_carrier_r <= i_start_carrier;
+      end else if (start_writing) begin
+        start_pending_r <= 1'b0;
+      end
 
       case (state_r)
         S_SCAN: begin
@@ -324,22 +441,20 @@ module mrl_ffe_dump
 
         S_ANGLE: begin
           if (!cordic_busy) begin
-            commit_context_r <= context_r;
-            commit_context_r.count <= context_r.count + 1'b1;
-            commit_context_r.last_angle <= angle;
-            commit_context_r.power_sum <= power_total;
-            if (context_r.count != '0 && context_r.count < SUM_COUNT_W'(PROMPT_SUMS - 1)) begin
-              commit_context_r.difference[context_r.count-1] <= difference;
+            sums_r.count <= sums_r.count + 1'b1;
+            sums_r.last_angle <= angle;
+            sums_r.power_sum <= power_total;
+            if (sums_r.count != '0 && sums_r.count < SUM_COUNT_W'(PROMPT_SUMS - 1)) begin
+              sums_r.difference[sums_r.count-1] <= difference;
             end
-            difference_r <= {difference, context_r.difference};
-            for (int k = 0; k < PROMPT_SUMS - 2; k++)
-            sorted_r[k] <= $signed(context_r.difference[k]);
+            difference_r <= {difference, sums_r.difference};
+            for (int k = 0; k < PROMPT_SUMS - 2; k++) sorted_r[k] <= $signed(sums_r.difference[k]);
             sorted_r[PROMPT_SUMS-2] <= $signed(difference);
-            final_r <= context_r.count == SUM_COUNT_W'(PROMPT_SUMS - 1);
+            final_r <= sums_r.count == SUM_COUNT_W'(PROMPT_SUMS - 1);
             weak_r <= power_total < power_floor;
-            carrier_r <= context_r.carrier_step;
+            carrier_r <= sums_r.carrier_step;
             code_r <= '0;
-            state_r <= context_r.count == SUM_COUNT_W'(PROMPT_SUMS - 1) ? S_SORT_PAIRS : S_COMMIT;
+            state_r <= sums_r.count == SUM_COUNT_W'(PROMPT_SUMS - 1) ? S_SORT_PAIRS : S_COMMIT;
           end
         end
 
@@ -403,7 +518,6 @@ module mrl_ffe_dump
   assign o_commit = state_r == S_COMMIT;
   assign o_commit_channel = select_r;
   assign o_commit_tag = dump_r.tag;
-  assign o_commit_context = commit_context_r;
   assign o_commit_final = final_r;
   assign o_commit_weak = weak_r;
   assign o_carrier_step = carrier_r;
@@ -420,6 +534,16 @@ module mrl_ffe_dump
     service_count_r < SERVICE_W'(SERVICE_LIMIT));
   a_pop_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mbox_pop |-> i_mbox_acquire[o_mbox_sel]);
+  a_port_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_back_r && reading));
+  a_start_write_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_write |-> !start_pending_r);
+  a_start_not_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    start_pending_r && reading |-> start_channel_r != select_r);
+  a_sums_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == S_ANGLE |-> !loaded_r && read_word_r == SUMS_WORD_INDEX_W'(SUMS_WORDS));
   a_one_ms_sums :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == S_CHECK && mult_start |-> dump_r.length_ms == DUMP_MS_W'(1));

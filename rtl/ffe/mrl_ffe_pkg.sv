@@ -84,16 +84,26 @@ package mrl_ffe_pkg;
     REFUSE_STALE        = 3'd6
   } ffe_refusal_e;
 
-  // Working state of a channel between its start and its switch to track
+  // Handover state and run of a channel
   typedef struct packed {
-    ffe_state_e                          state;
-    run_tag_t                            tag;
+    ffe_state_e state;
+    run_tag_t   tag;
+  } ffe_context_t;
+
+  // Working sums of a channel between its start and its switch to track
+  typedef struct packed {
     logic signed [NCO_W-1:0]             carrier_step;
     logic [SUM_COUNT_W-1:0]              count;
     logic [ANGLE_W-1:0]                  last_angle;
     logic [PROMPT_SUMS-3:0][ANGLE_W-1:0] difference;
     logic [POWER_SUM_W-1:0]              power_sum;
-  } ffe_context_t;
+  } ffe_sums_t;
+
+  // Sums RAM, three words a channel (carrier step with count and last angle, differences, power)
+  localparam int SUMS_WORDS = 3;
+  localparam int SUMS_WORD_INDEX_W = 2;
+  localparam int SUMS_WORD_W = 64;
+  localparam int SUMS_DEPTH = NUM_CHANNELS << SUMS_WORD_INDEX_W;
 
   // Accepted request, as handed to the start engine
   typedef struct packed {
