@@ -58,44 +58,43 @@ module mrl_ffe_dump
     S_COMMIT
   } state_e;
 
-  state_e                                         state_r;
-  channel_t                                       select_r;
-  channel_t                                       next_r;
+  state_e                            state_r;
+  channel_t                          select_r;
+  channel_t                          next_r;
   // Only the tag, mode, length, sample index and prompt of a dump are used
   /* verilator lint_off UNUSEDSIGNAL */
-  dump_t                                          dump_r;
+  dump_t                             dump_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  ffe_context_t                                   context_r;
-  ffe_sums_t                                      sums_r;
-  logic                                           rotated_r;
-  logic         [PROMPT_POWER_W-1:0]              power_r;
-  logic         [   PROMPT_SUMS-2:0][ANGLE_W-1:0] difference_r;
-  logic signed  [       ANGLE_W-1:0]              sorted_r        [PROMPT_SUMS-1];
-  logic signed  [         ANGLE_W:0]              median_r;
-  logic signed  [   CORRECTED_W-1:0]              corrected_r     [PROMPT_SUMS-1];
-  logic signed  [    WEIGHTED_W-1:0]              weighted_r;
-  logic signed  [         NCO_W-1:0]              carrier_r;
-  logic         [         NCO_W-1:0]              code_r;
-  logic                                           final_r;
-  logic                                           weak_r;
-  logic         [     SERVICE_W-1:0]              service_count_r;
+  ffe_context_t                      context_r;
+  ffe_sums_t                         sums_r;
+  logic                              rotated_r;
+  logic         [PROMPT_POWER_W-1:0] power_r;
+  logic signed  [   CORRECTED_W-1:0] difference_r    [PROMPT_SUMS-1];
+  logic signed  [       ANGLE_W-1:0] sorted_r        [PROMPT_SUMS-1];
+  logic signed  [         ANGLE_W:0] median_r;
+  logic signed  [    WEIGHTED_W-1:0] weighted_r;
+  logic signed  [         NCO_W-1:0] carrier_r;
+  logic         [         NCO_W-1:0] code_r;
+  logic                              final_r;
+  logic                              weak_r;
+  logic         [     SERVICE_W-1:0] service_count_r;
 
   // Multiplier and CORDIC
-  logic                                           mult_start;
-  logic                                           mult_busy;
-  logic         [   PRODUCT_A_W-1:0]              mult_a;
-  logic         [   PRODUCT_B_W-1:0]              mult_b;
-  logic                                           mult_done;
+  logic                              mult_start;
+  logic                              mult_busy;
+  logic         [   PRODUCT_A_W-1:0] mult_a;
+  logic         [   PRODUCT_B_W-1:0] mult_b;
+  logic                              mult_done;
 
   // The top bits of the product are never set by the operands used here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [     PRODUCT_W-1:0]              mult_product;
+  logic         [     PRODUCT_W-1:0] mult_product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                           cordic_start;
-  logic                                           cordic_busy;
-  logic signed  [      CORDIC_W-1:0]              cordic_x;
-  logic signed  [      CORDIC_W-1:0]              cordic_y;
+  logic                              cordic_start;
+  logic                              cordic_busy;
+  logic signed  [      CORDIC_W-1:0] cordic_x;
+  logic signed  [      CORDIC_W-1:0] cordic_y;
 
   mrl_ffe_mult #(
       .A_W(PRODUCT_A_W),
@@ -257,13 +256,13 @@ module mrl_ffe_dump
 
   always_comb begin
     for (int k = 0; k < PROMPT_SUMS - 1; k++) begin
-      distance[k] = CORRECTED_W'($signed(difference_r[k])) - CORRECTED_W'(median_r);
+      distance[k] = difference_r[k] - CORRECTED_W'(median_r);
       if (distance[k] > CORRECTED_W'(1 << (ANGLE_W - 2))) begin
-        corrected[k] = CORRECTED_W'($signed(difference_r[k])) - CORRECTED_W'(1 << (ANGLE_W - 1));
+        corrected[k] = difference_r[k] - CORRECTED_W'(1 << (ANGLE_W - 1));
       end else if (distance[k] < -CORRECTED_W'(1 << (ANGLE_W - 2))) begin
-        corrected[k] = CORRECTED_W'($signed(difference_r[k])) + CORRECTED_W'(1 << (ANGLE_W - 1));
+        corrected[k] = difference_r[k] + CORRECTED_W'(1 << (ANGLE_W - 1));
       end else begin
-        corrected[k] = CORRECTED_W'($signed(difference_r[k]));
+        corrected[k] = difference_r[k];
       end
     end
   end
@@ -271,8 +270,8 @@ module mrl_ffe_dump
   // Weights 2, 3, 3, 2 of the least-squares slope through five phases
   logic signed [WEIGHTED_W-1:0] weighted;
 
-  assign weighted = (WEIGHTED_W'(corrected_r[0]) <<< 1) + WEIGHTED_W'(corrected_r[1]) * 3
-                    + WEIGHTED_W'(corrected_r[2]) * 3 + (WEIGHTED_W'(corrected_r[3]) <<< 1);
+  assign weighted = (WEIGHTED_W'(difference_r[0]) <<< 1) + WEIGHTED_W'(difference_r[1]) * 3
+                    + WEIGHTED_W'(difference_r[2]) * 3 + (WEIGHTED_W'(difference_r[3]) <<< 1);
 
   // Frequency correction, rounded, and the refined carrier step
   logic [WEIGHTED_W-1:0] weighted_magnitude;
@@ -353,10 +352,9 @@ module mrl_ffe_dump
       start_carrier_r <= '0;
       rotated_r <= 1'b0;
       power_r <= '0;
-      difference_r <= '0;
       for (int k = 0; k < PROMPT_SUMS - 1; k++) begin
         sorted_r[k] <= '0;
-        corrected_r[k] <= '0;
+        difference_r[k] <= '0;
       end
       median_r <= '0;
       weighted_r <= '0;
@@ -447,7 +445,10 @@ module mrl_ffe_dump
             if (sums_r.count != '0 && sums_r.count < SUM_COUNT_W'(PROMPT_SUMS - 1)) begin
               sums_r.difference[sums_r.count-1] <= difference;
             end
-            difference_r <= {difference, sums_r.difference};
+            for (int k = 0; k < PROMPT_SUMS - 2; k++) begin
+              difference_r[k] <= CORRECTED_W'($signed(sums_r.difference[k]));
+            end
+            difference_r[PROMPT_SUMS-2] <= CORRECTED_W'($signed(difference));
             for (int k = 0; k < PROMPT_SUMS - 2; k++) sorted_r[k] <= $signed(sums_r.difference[k]);
             sorted_r[PROMPT_SUMS-2] <= $signed(difference);
             final_r <= sums_r.count == SUM_COUNT_W'(PROMPT_SUMS - 1);
@@ -477,7 +478,7 @@ module mrl_ffe_dump
         end
 
         S_CORRECT: begin
-          for (int k = 0; k < PROMPT_SUMS - 1; k++) corrected_r[k] <= corrected[k];
+          for (int k = 0; k < PROMPT_SUMS - 1; k++) difference_r[k] <= corrected[k];
           state_r <= S_WEIGH;
         end
 
