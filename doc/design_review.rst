@@ -166,6 +166,15 @@ fixed at its cause unless the last column says it is open.
        and ``o_ffe_result_fresh`` marks it. A ``HO_REQUEST`` write that comes before that takes one
        wait state and is judged on the new entry.
      - ``acq.result_ports``, ``top.handover_cmd_refusal``, ``e2e.cold_start``, ``make synth``
+   * - With the handover's working sums in one single-port RAM, a start write, the three reads of
+       a dump and the write-back of a kept commit could want the port in the same cycle, and a dump
+       could read a channel whose start word was not yet written.
+     - medium
+     - The write-back goes first, in the three cycles after the commit, and ends before the next
+       service reaches its reads. A start waits for a free cycle, at most six. A run's first dump
+       comes at least 1 ms after its start, and assertions check that the write-back never meets
+       a read and that no read meets a pending start of its channel.
+     - every ``ffe`` test, with the unit's ports cycle for cycle as before the change
    * - An abort during a long integration left the next capture armed up to 11 ms ahead, and a
        search started at once waited for that capture to start and finish.
      - medium

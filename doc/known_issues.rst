@@ -125,7 +125,9 @@ Missed or unmeasured targets
      - Not laid out. It has its own file list, so ``make pnr UNIT=mrl_fft`` builds it, but the run
        was not made for lack of time.
    * - ``pnr.mrl_ffe``
-     - Not laid out. At about 45,000 cells it is above 40,000 cells and was left for lack of time.
+     - Not laid out. With its working sums in SRAM the unit is about 30,000 cells
+       (``make synth-unit UNIT=mrl_ffe``), so ``make pnr UNIT=mrl_ffe`` can lay it out whole, but
+       the run was not made for lack of time.
    * - ``pnr.mrl_top``
      - The whole design is not laid out. It is about 564,000 cells, so a release lays it out unit
        by unit, and no top-level run joins the units.

@@ -506,6 +506,68 @@ at one entry per cycle next to the logic that uses it.
 
 The snapshot (2,560 × 64), the code buffer, the reorder buffer, the accumulator and the result table
 are SRAM macros.
+
+Handover unit alone
+-------------------
+
+The table compares two runs of ``make synth-unit UNIT=mrl_ffe`` on 20 December 2026, on 8 cores
+shared with other jobs. The first used the RTL with every channel's working sums in flops. The
+second used the RTL with the sums in a 64 × 64 single-port macro, the fifth sum's phase steps
+corrected in place, and the stale check taken from the strobe's own index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 20
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, every module of ``mrl_ffe`` (macros counted as cells)
+     - 45,013
+     - 30,354
+   * - Cells of ``mrl_ffe`` without its submodules
+     - 20,616
+     - 6,458
+   * - Cells of ``mrl_ffe_dump`` without its CORDIC
+     - 11,967
+     - 11,585
+   * - Cells of ``mrl_ffe_start``
+     - 9,596
+     - 9,474
+   * - Flops (``sg13g2_dfrbpq_1``)
+     - 5,145
+     - 2,231
+   * - SRAM macros
+     - 0
+     - 1 (``RM_IHPSG13_1P_64x64_c2_bm_bist``)
+   * - Cell and macro area
+     - 0.651 mm²
+     - 0.437 mm²
+   * - Worst setup slack, as mapped
+     - −0.325 ns
+     - 0.993 ns
+   * - Worst setup slack after buffering
+     - −0.530 ns
+     - 0.803 ns
+   * - Failing setup endpoints after buffering
+     - 4
+     - 0
+   * - Setup endpoints under 1.222 ns after buffering
+     - 4
+     - 4
+   * - Worst hold slack, as mapped
+     - 0.066 ns
+     - −0.601 ns
+
+Before, the four failing endpoints ran from ``i_bb_index`` through the 64-bit increment of the next
+sample index and the stale check into ``o_status`` and ``o_refusal``. The check now subtracts from
+the strobe's index directly, so the increment is off that path. The same path is still the worst
+after buffering (``i_bb_index`` to ``o_status``, 0.803 ns), and three of the four endpoints under
+1.222 ns are on it. The fourth runs from the dump's sample index through the apply index adder to ``o_upd``
+(1.198 ns). The hold failures of the second run are all at the inputs of the new macro (66
+endpoints), before clock tree synthesis, as in the full design. The ``u_ffe`` row of the full
+design above is from the earlier ``make synth`` and was not run again.
+
 FFT unit
 --------
 
