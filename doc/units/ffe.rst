@@ -98,10 +98,11 @@ The port serves three users, in this priority:
 * the start write, which sets word 0 to the carrier step of the start command with a zero count.
 
 The next service cannot reach its reads until the fourth cycle after a commit, so the write-back
-and the reads never meet, and a start waits at most six cycles. The start writes only word 0, so
-the engine takes the power sum as zero while the count is zero. The old phase and phase steps of
-the previous run are never used, because the first sum of a run writes no phase step and the fifth
-reads only steps written by the second to fourth. A start write is pending for a few cycles only,
+and the reads never meet, and a start waits at most six cycles. The RAM is not reset. The start
+writes only word 0 (carrier step, zero count and zero phase), so the engine takes the power sum as
+zero while the count is zero. The phase steps left by an earlier run are never used, because the
+first sum of a run writes no phase step and the fifth reads only steps written by the second to
+fourth. A start write is pending for a few cycles only,
 while the channel's first dump comes at least 1 ms later, and an assertion checks that no read
 meets a pending start of the same channel.
 
