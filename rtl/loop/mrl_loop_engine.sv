@@ -34,10 +34,9 @@ module mrl_loop_engine
     input  state_word_t                   i_ram_rdata
 );
 
-  localparam logic signed [WIDE_W-1:0] NOMINAL_STEP = WIDE_W'($signed({1'b0, CODE_STEP_NOMINAL}));
-
   loop_step_e step_r;
   logic [2:0] issue_r;
+  logic [FILTER_TICK_W-1:0] tick_r;
   state_word_index_t word_r;
   logic read_back_r;
   state_word_index_t read_word_r;
@@ -57,13 +56,14 @@ module mrl_loop_engine
   logic signed [NORM_W-1:0] i2_r;
   logic signed [NORM_W-1:0] q2_r;
 
-  logic signed [LOOP_PRODUCT_W-1:0] product_r[LOOP_PRODUCTS];
-
   logic [DIV_W-1:0] power_r;
   logic signed [DIV_W:0] lock_num_r;
   logic signed [DIV_W:0] fll_num_r;
   logic [DIV_W-1:0] nbp_r;
   logic [DIV_W-1:0] wbp_r;
+  logic dot_negative_r;
+  logic signed [LOCK_SUM_W-1:0] lock_limit_r;
+  logic [LOCK_SUM_W-1:0] cn0_limit_r;
 
   logic signed [LOOP_MUL_W-1:0] lock_ratio_r;
   logic signed [LOOP_MUL_W-1:0] fll_ratio_r;
@@ -80,15 +80,6 @@ module mrl_loop_engine
   logic signed [LOOP_MUL_W-1:0] ep_r;
   logic signed [LOOP_MUL_W-1:0] ef_r;
   logic signed [LOOP_MUL_W-1:0] ec_r;
-
-  logic signed [WIDE_W-1:0] kp0_r;
-  logic signed [WIDE_W-1:0] kd0_r;
-  logic signed [WIDE_W-1:0] kp1_r;
-  logic signed [WIDE_W-1:0] kp2_r;
-  logic signed [WIDE_W-1:0] kf1_r;
-  logic signed [WIDE_W-1:0] kf2_r;
-  logic signed [WIDE_W-1:0] kd1_r;
-  logic signed [WIDE_W-1:0] aid_r;
 
   logic align_r;
   logic push_r;
@@ -169,15 +160,6 @@ module mrl_loop_engine
       .o_quotient(div_quotient)
   );
 
-  // Named products
-  logic signed [LOOP_PRODUCT_W-1:0] aid_high;
-  logic signed [LOOP_PRODUCT_W-1:0] aid_low;
-  assign aid_high = product_r[P_AID_HIGH];
-  assign aid_low  = product_r[P_AID_LOW];
-
-  logic signed [WIDE_W-1:0] aid_full;
-  assign aid_full = ((WIDE_W'(aid_high) <<< 16) + WIDE_W'(aid_low)) >>> AID_SHIFT;
-
   // Prompt and previous prompt
   logic signed [ACC_W-1:0] prev_i_used;
   logic signed [ACC_W-1:0] prev_q_used;
@@ -202,64 +184,37 @@ module mrl_loop_engine
   assign i2_full = NORM_W'(dump_r.ip >>> norm_shift_r);
   assign q2_full = NORM_W'(dump_r.qp >>> norm_shift_r);
 
-  // Power sums from the products
-  logic signed [DIV_W:0] power_sum;
-  logic signed [DIV_W:0] cross_sum;
-  logic signed [DIV_W:0] dot_sum;
+  // Sum each product into its destination as it arrives
+  logic signed [DIV_W:0] arrival;
+  logic signed [DIV_W:0] arrival_base;
+  logic signed [DIV_W:0] arrival_sum;
+  assign arrival = (DIV_W + 1)'(mul_product);
+
+  always_comb begin
+    case (mul_out_tag)
+      P_Q2_SQ, P_I1_SQ: arrival_base = (DIV_W + 1)'(power_r);
+      P_CROSS_B: arrival_base = fll_num_r;
+      P_Q1_SQ: arrival_base = (DIV_W + 1)'(wbp_r);
+      default: arrival_base = (DIV_W + 1)'($signed(nbp_r));
+    endcase
+  end
+
+  assign arrival_sum = arrival_base + arrival;
+
+  // Frequency error with the data bit wiped, clamped to the power
+  logic signed [DIV_W:0] power_wide;
   logic signed [DIV_W:0] cross_wiped;
   logic signed [DIV_W:0] cross_clamped;
-  assign power_sum = (DIV_W + 1)'(product_r[P_I2_SQ]) + (DIV_W + 1)'(product_r[P_Q2_SQ]);
-  assign cross_sum = (DIV_W + 1)'(product_r[P_CROSS_A]) - (DIV_W + 1)'(product_r[P_CROSS_B]);
-  assign dot_sum = (DIV_W + 1)'(product_r[P_DOT_A]) + (DIV_W + 1)'(product_r[P_DOT_B]);
-  assign cross_wiped = dot_sum < 0 ? -cross_sum : cross_sum;
-  assign cross_clamped = cross_wiped > power_sum ? power_sum
-                       : cross_wiped < -power_sum ? -power_sum : cross_wiped;
+  assign power_wide = (DIV_W + 1)'(power_r);
+  assign cross_wiped = dot_negative_r ? -fll_num_r : fll_num_r;
+  assign cross_clamped = cross_wiped > power_wide ? power_wide
+                       : cross_wiped < -power_wide ? -power_wide : cross_wiped;
 
   // Magnitudes for the code discriminator
   logic signed [CORDIC_W:0] dll_num;
   logic [DIV_W-1:0] dll_den;
   assign dll_num = (CORDIC_W + 1)'(magnitude_e_r) - (CORDIC_W + 1)'(magnitude_l_r);
   assign dll_den = DIV_W'(magnitude_e_r) + DIV_W'(magnitude_l_r);
-
-  // Integrator step of one gain
-  logic [COEF_SHIFT_W-1:0] scale_shift;
-  loop_product_e scale_slot;
-  logic signed [WIDE_W-1:0] length_low_r;
-  logic signed [WIDE_W-1:0] length_high_r;
-  logic [COEF_SHIFT_W-1:0] length_shift_r;
-  logic signed [WIDE_W-1:0] scaled_r;
-  logic [COEF_SHIFT_W-1:0] scaled_shift_r;
-  logic signed [WIDE_W-1:0] scale_step;
-  assign scale_step = scaled_r <<< (6'd32 - 6'(scaled_shift_r));
-
-  always_comb begin
-    case (issue_r)
-      3'd0: begin
-        scale_shift = profile_r.pll_c1.shift;
-        scale_slot  = P_KP1;
-      end
-      3'd1: begin
-        scale_shift = profile_r.pll_c2.shift;
-        scale_slot  = P_KP2;
-      end
-      3'd2: begin
-        scale_shift = profile_r.fll_c1.shift;
-        scale_slot  = P_KF1;
-      end
-      3'd3: begin
-        scale_shift = profile_r.fll_c2.shift;
-        scale_slot  = P_KF2;
-      end
-      default: begin
-        scale_shift = profile_r.dll_c1.shift;
-        scale_slot  = P_KD1;
-      end
-    endcase
-  end
-
-  // Rate integrator in use
-  logic rate_integ_on;
-  assign rate_integ_on = profile_r.pll_order == 2'd3 || profile_r.fll_order == 2'd2;
 
   // Lock windows
   logic [WINDOW_W-1:0] lock_window;
@@ -273,12 +228,52 @@ module mrl_loop_engine
   assign lock_threshold = state_r.carrier_lock ? i_cfg.lock_lose : i_cfg.lock_threshold;
   assign cn0_threshold  = state_r.code_lock ? i_cfg.cn0_lose : i_cfg.cn0_threshold;
 
+  // Filter and starting rates on one accumulator
+  logic stream_valid;
+  loop_stream_e stream_op;
+  logic filter_last;
+  logic signed [INTEG_W-1:0] filter_wide;
+  logic filter_w1_write;
+  logic filter_w2_write;
+  logic filter_v_write;
+  logic signed [NCO_W-1:0] filter_carrier;
+  logic filter_carrier_write;
+  logic [NCO_W-1:0] filter_code;
+  logic filter_code_write;
+
+  mrl_loop_filter u_filter (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_step         (step_r),
+      .i_tick         (tick_r),
+      .i_length       (dump_r.length_ms),
+      .i_profile      (profile_r),
+      .i_product      (mul_product),
+      .i_w1           (state_r.w1),
+      .i_w2           (state_r.w2),
+      .i_v            (state_r.v),
+      .i_init_code    (init_code_r),
+      .o_mul_valid    (stream_valid),
+      .o_mul_op       (stream_op),
+      .o_last         (filter_last),
+      .o_wide         (filter_wide),
+      .o_w1_write     (filter_w1_write),
+      .o_w2_write     (filter_w2_write),
+      .o_v_write      (filter_v_write),
+      .o_carrier      (filter_carrier),
+      .o_carrier_write(filter_carrier_write),
+      .o_code         (filter_code),
+      .o_code_write   (filter_code_write)
+  );
+
   // Operands of the shared units
   mrl_loop_operands u_operands (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_step          (step_r),
       .i_issue         (issue_r),
+      .i_stream_valid  (stream_valid),
+      .i_stream_op     (stream_op),
       .i_dump          (dump_r),
       .i_profile       (profile_r),
       .i_init_carrier  (init_carrier_r),
@@ -337,8 +332,8 @@ module mrl_loop_engine
       .i_profile          (dump_r.profile),
       .i_lock_ratio       (LOCK_SUM_W'(lock_ratio_r)),
       .i_cn0_ratio        (LOCK_SUM_W'(cn0_ratio_r)),
-      .i_lock_limit       (LOCK_SUM_W'(product_r[P_LOCK_THR])),
-      .i_cn0_limit        (LOCK_SUM_W'(product_r[P_CN0_THR])),
+      .i_lock_limit       (lock_limit_r),
+      .i_cn0_limit        (cn0_limit_r),
       .i_lock_window      (lock_window),
       .i_cn0_window       (cn0_window),
       .i_bitsync_threshold(i_cfg.bitsync_threshold),
@@ -350,10 +345,29 @@ module mrl_loop_engine
       .o_lock_lost        (detect_lock_lost)
   );
 
-  // Product write-back
+  // Product destinations
   always_ff @(posedge i_clk) begin
     if (mul_out_valid) begin
-      product_r[mul_out_tag] <= mul_product;
+      case (mul_out_tag)
+        P_I2_SQ: power_r <= DIV_W'(arrival);
+        P_Q2_SQ: power_r <= DIV_W'(arrival_sum);
+        P_LOCK_NUM: lock_num_r <= arrival;
+        P_CROSS_A: fll_num_r <= arrival;
+        P_CROSS_B: fll_num_r <= arrival_sum;
+        P_DOT_A: nbp_r <= DIV_W'(arrival);
+        P_DOT_B: dot_negative_r <= arrival_sum < 0;
+        P_I1_SQ: wbp_r <= DIV_W'(arrival_sum);
+        P_Q1_SQ: wbp_r <= DIV_W'(arrival_sum);
+        P_NB_I: nbp_r <= DIV_W'(arrival);
+        P_NB_Q: nbp_r <= DIV_W'(arrival_sum);
+        P_EC: ec_r <= LOOP_MUL_W'(mul_product >>> QUOTIENT_FRAC_W);
+        P_EF: ef_r <= LOOP_MUL_W'(mul_product >>> 16);
+        P_LOCK_THR: lock_limit_r <= LOCK_SUM_W'(mul_product);
+        P_CN0_THR: cn0_limit_r <= LOCK_SUM_W'(mul_product);
+        default: ;
+      endcase
+    end else if (step_r == S_POWER_SUMS) begin
+      fll_num_r <= cross_clamped;
     end
   end
 
@@ -415,6 +429,7 @@ module mrl_loop_engine
     if (!i_rst_n) begin
       step_r <= S_IDLE;
       issue_r <= '0;
+      tick_r <= '0;
       word_r <= '0;
       div_started_r <= 1'b0;
       done_r <= 1'b0;
@@ -447,32 +462,23 @@ module mrl_loop_engine
           if (read_back_r) begin
             state_r <= unpack_state(image_loaded, state_r);
             if (read_word_r == STATE_WORD_INDEX_W'(STATE_WORDS - 1)) begin
-              step_r <= init_use_r ? S_INIT_ISSUE : S_RESTART;
+              tick_r <= '0;
+              step_r <= init_use_r ? S_INIT : S_RESTART;
             end
           end
         end
 
         // Starting rates
-        S_INIT_ISSUE: begin
-          issue_r <= issue_r + 1'b1;
-          if (issue_r[0]) begin
-            step_r <= S_INIT_DRAIN;
+        S_INIT: begin
+          tick_r <= tick_r + 1'b1;
+          if (filter_v_write) begin
+            state_r.w1 <= {init_carrier_r, 32'h0};
+            state_r.w2 <= '0;
+            state_r.v  <= filter_wide;
           end
-        end
-        S_INIT_DRAIN: begin
-          if (!mul_busy && !mul_out_valid) begin
-            step_r <= S_INIT_AID;
+          if (filter_last) begin
+            step_r <= S_RESTART;
           end
-        end
-        S_INIT_AID: begin
-          aid_r  <= aid_full;
-          step_r <= S_INIT_APPLY;
-        end
-        S_INIT_APPLY: begin
-          state_r.w1 <= sat64(WIDE_W'(init_carrier_r) <<< 32);
-          state_r.w2 <= '0;
-          state_r.v <= sat64((WIDE_W'($signed({1'b0, init_code_r})) - NOMINAL_STEP - aid_r) <<< 32);
-          step_r <= S_RESTART;
         end
 
         // Profile or length change
@@ -508,18 +514,13 @@ module mrl_loop_engine
           end
         end
         S_POWER_DRAIN: begin
-          if (issue_r < 3'd2) begin
+          if (issue_r < 3'd3) begin
             issue_r <= issue_r + 1'b1;
           end else if (!mul_busy && !mul_out_valid) begin
             step_r <= S_POWER_SUMS;
           end
         end
         S_POWER_SUMS: begin
-          power_r <= DIV_W'(power_sum);
-          lock_num_r <= (DIV_W + 1)'(product_r[P_I2_SQ]) - (DIV_W + 1)'(product_r[P_Q2_SQ]);
-          fll_num_r <= cross_clamped;
-          nbp_r <= DIV_W'(product_r[P_NB_I]) + DIV_W'(product_r[P_NB_Q]);
-          wbp_r <= DIV_W'(product_r[P_I1_SQ]) + DIV_W'(product_r[P_Q1_SQ]) + DIV_W'(power_sum);
           div_started_r <= 1'b0;
           step_r <= S_DIV_LOCK;
         end
@@ -577,94 +578,32 @@ module mrl_loop_engine
           end
         end
         S_ERRORS: begin
-          ec_r <= LOOP_MUL_W'(product_r[P_EC] >>> QUOTIENT_FRAC_W);
-          ef_r <= LOOP_MUL_W'(product_r[P_EF] >>> 16);
-          ep_r <= LOOP_MUL_W'((angle_p_r + ANGLE_W'(8)) >>> 4);
-          issue_r <= '0;
-          step_r <= S_GAIN_ISSUE;
+          ep_r   <= LOOP_MUL_W'((angle_p_r + ANGLE_W'(8)) >>> 4);
+          tick_r <= '0;
+          step_r <= S_FILTER;
         end
 
-        // Filter products
-        S_GAIN_ISSUE: begin
-          issue_r <= issue_r + 1'b1;
-          if (issue_r == 3'd6) begin
-            step_r <= S_GAIN_DRAIN;
+        // Filter state, carrier and code steps
+        S_FILTER: begin
+          tick_r <= tick_r + 1'b1;
+          if (filter_w2_write) begin
+            state_r.w2 <= filter_wide;
           end
-        end
-        S_GAIN_DRAIN: begin
-          issue_r <= '0;
-          if (!mul_busy && !mul_out_valid) begin
-            step_r <= S_SCALE;
+          if (filter_w1_write) begin
+            state_r.w1 <= filter_wide;
           end
-        end
-        S_SCALE: begin
-          length_low_r <= times_length(WIDE_W'(product_r[scale_slot]), dump_r.length_ms, 0, 2);
-          length_high_r <= times_length(WIDE_W'(product_r[scale_slot]), dump_r.length_ms, 3, 4);
-          length_shift_r <= scale_shift;
-          scaled_r <= length_low_r + length_high_r;
-          scaled_shift_r <= length_shift_r;
-          case (issue_r)
-            3'd2: kp1_r <= profile_r.pll_order >= 2'd2 ? scale_step : '0;
-            3'd3: kp2_r <= profile_r.pll_order == 2'd3 ? scale_step : '0;
-            3'd4: kf1_r <= profile_r.fll_order >= 2'd1 ? scale_step : '0;
-            3'd5: kf2_r <= profile_r.fll_order == 2'd2 ? scale_step : '0;
-            3'd6: kd1_r <= profile_r.dll_order == 2'd2 ? scale_step : '0;
-            default: ;
-          endcase
-          kp0_r   <= WIDE_W'(product_r[P_KP0]) >>> profile_r.pll_c0.shift;
-          kd0_r   <= WIDE_W'(product_r[P_KD0]) >>> profile_r.dll_c0.shift;
-          issue_r <= issue_r + 1'b1;
-          if (issue_r == 3'd6) begin
-            step_r <= S_RATE_INTEG;
+          if (filter_v_write) begin
+            state_r.v <= filter_wide;
           end
-        end
-
-        // Filter state
-        S_RATE_INTEG: begin
-          state_r.w2 <= rate_integ_on ? sat64(WIDE_W'(state_r.w2) + kp2_r + kf2_r) : '0;
-          step_r <= S_RATE_SCALE;
-        end
-        S_RATE_SCALE: begin
-          length_low_r <= times_length(WIDE_W'(state_r.w2), dump_r.length_ms, 0, 2);
-          length_high_r <= times_length(WIDE_W'(state_r.w2), dump_r.length_ms, 3, 4);
-          step_r <= S_RATE_SCALE_SUM;
-        end
-        S_RATE_SCALE_SUM: begin
-          scaled_r <= length_low_r + length_high_r;
-          step_r   <= S_FREQ_SUM;
-        end
-        S_FREQ_SUM: begin
-          scaled_r <= kp1_r + kf1_r + scaled_r;
-          step_r   <= S_FREQ_INTEG;
-        end
-        S_FREQ_INTEG: begin
-          state_r.w1 <= sat64(WIDE_W'(state_r.w1) + scaled_r);
-          state_r.v <= sat64(WIDE_W'(state_r.v) + kd1_r);
-          step_r <= S_CARRIER;
-        end
-        S_CARRIER: begin
-          state_r.carrier_step <= sat32((WIDE_W'(state_r.w1) >>> 32) + kp0_r);
-          issue_r <= '0;
-          step_r <= S_AID_ISSUE;
-        end
-        S_AID_ISSUE: begin
-          issue_r <= issue_r + 1'b1;
-          if (issue_r[0]) begin
-            step_r <= S_AID_DRAIN;
+          if (filter_carrier_write) begin
+            state_r.carrier_step <= filter_carrier;
           end
-        end
-        S_AID_DRAIN: begin
-          if (!mul_busy && !mul_out_valid) begin
-            step_r <= S_AID_SUM;
+          if (filter_code_write) begin
+            state_r.code_step <= filter_code;
           end
-        end
-        S_AID_SUM: begin
-          aid_r  <= aid_full;
-          step_r <= S_CODE;
-        end
-        S_CODE: begin
-          state_r.code_step <= satu32(NOMINAL_STEP + aid_r + (WIDE_W'(state_r.v) >>> 32) + kd0_r);
-          step_r <= S_LOCK;
+          if (filter_last) begin
+            step_r <= S_LOCK;
+          end
         end
 
         // Lock detectors, bit sync and data bits

@@ -9,6 +9,8 @@ module mrl_loop_operands
     input  logic                            i_rst_n,
     input  loop_step_e                      i_step,
     input  logic          [            2:0] i_issue,
+    input  logic                            i_stream_valid,
+    input  loop_stream_e                    i_stream_op,
     /* verilator lint_off UNUSEDSIGNAL */
     input  dump_t                           i_dump,
     input  loop_profile_t                   i_profile,
@@ -61,24 +63,10 @@ module mrl_loop_operands
   // Operand select of the multiplier
   always_comb begin
     o_mul_valid = 1'b0;
-    o_mul_tag = P_AID_HIGH;
+    o_mul_tag = P_STREAM;
     o_mul_a = '0;
     o_mul_b = '0;
     case (i_step)
-      S_INIT_ISSUE: begin
-        o_mul_valid = 1'b1;
-        o_mul_tag = i_issue[0] ? P_AID_LOW : P_AID_HIGH;
-        o_mul_a = i_issue[0] ? $signed({2'b00, i_init_carrier[15:0]}) :
-            LOOP_MUL_W'($signed(i_init_carrier[NCO_W-1:16]));
-        o_mul_b = LOOP_MUL_W'(AID_MULT);
-      end
-      S_AID_ISSUE: begin
-        o_mul_valid = 1'b1;
-        o_mul_tag = i_issue[0] ? P_AID_LOW : P_AID_HIGH;
-        o_mul_a = i_issue[0] ? $signed({2'b00, i_carrier_step[15:0]}) :
-            LOOP_MUL_W'($signed(i_carrier_step[NCO_W-1:16]));
-        o_mul_b = LOOP_MUL_W'(AID_MULT);
-      end
       S_POWER_ISSUE: begin
         o_mul_valid = 1'b1;
         case (i_issue)
@@ -99,7 +87,7 @@ module mrl_loop_operands
           end
           3'd3: begin
             o_mul_tag = P_CROSS_B;
-            o_mul_a   = LOOP_MUL_W'(i_q1);
+            o_mul_a   = -LOOP_MUL_W'(i_q1);
             o_mul_b   = LOOP_MUL_W'(i_i2);
           end
           3'd4: begin
@@ -125,10 +113,24 @@ module mrl_loop_operands
         endcase
       end
       S_POWER_DRAIN: begin
-        o_mul_valid = i_issue < 3'd2;
-        o_mul_tag = i_issue[0] ? P_NB_Q : P_NB_I;
-        o_mul_a = i_issue[0] ? nb_q_sum : nb_i_sum;
-        o_mul_b = i_issue[0] ? nb_q_sum : nb_i_sum;
+        o_mul_valid = i_issue < 3'd3;
+        case (i_issue)
+          3'd0: begin
+            o_mul_tag = P_NB_I;
+            o_mul_a   = nb_i_sum;
+            o_mul_b   = nb_i_sum;
+          end
+          3'd1: begin
+            o_mul_tag = P_NB_Q;
+            o_mul_a   = nb_q_sum;
+            o_mul_b   = nb_q_sum;
+          end
+          default: begin
+            o_mul_tag = P_LOCK_NUM;
+            o_mul_a   = LOOP_MUL_W'(i_i2) + LOOP_MUL_W'(i_q2);
+            o_mul_b   = LOOP_MUL_W'(i_i2) - LOOP_MUL_W'(i_q2);
+          end
+        endcase
       end
       S_ERROR_ISSUE: begin
         o_mul_valid = 1'b1;
@@ -155,48 +157,60 @@ module mrl_loop_operands
           end
         endcase
       end
-      S_GAIN_ISSUE: begin
-        o_mul_valid = 1'b1;
-        case (i_issue)
-          3'd0: begin
-            o_mul_tag = P_KP0;
-            o_mul_a   = $signed({2'b00, i_profile.pll_c0.mant});
-            o_mul_b   = i_ep;
-          end
-          3'd1: begin
-            o_mul_tag = P_KP1;
-            o_mul_a   = $signed({2'b00, i_profile.pll_c1.mant});
-            o_mul_b   = i_ep;
-          end
-          3'd2: begin
-            o_mul_tag = P_KP2;
-            o_mul_a   = $signed({2'b00, i_profile.pll_c2.mant});
-            o_mul_b   = i_ep;
-          end
-          3'd3: begin
-            o_mul_tag = P_KF1;
-            o_mul_a   = $signed({2'b00, i_profile.fll_c1.mant});
-            o_mul_b   = i_ef;
-          end
-          3'd4: begin
-            o_mul_tag = P_KF2;
-            o_mul_a   = $signed({2'b00, i_profile.fll_c2.mant});
-            o_mul_b   = i_ef;
-          end
-          3'd5: begin
-            o_mul_tag = P_KD0;
-            o_mul_a   = $signed({2'b00, i_profile.dll_c0.mant});
-            o_mul_b   = i_ec;
-          end
-          default: begin
-            o_mul_tag = P_KD1;
-            o_mul_a   = $signed({2'b00, i_profile.dll_c1.mant});
-            o_mul_b   = i_ec;
-          end
-        endcase
-      end
       default: ;
     endcase
+
+    // Products of the filter, taken as they arrive
+    if (i_stream_valid) begin
+      o_mul_valid = 1'b1;
+      o_mul_tag   = P_STREAM;
+      case (i_stream_op)
+        M_KP0: begin
+          o_mul_a = $signed({2'b00, i_profile.pll_c0.mant});
+          o_mul_b = i_ep;
+        end
+        M_KP1: begin
+          o_mul_a = $signed({2'b00, i_profile.pll_c1.mant});
+          o_mul_b = i_ep;
+        end
+        M_KP2: begin
+          o_mul_a = $signed({2'b00, i_profile.pll_c2.mant});
+          o_mul_b = i_ep;
+        end
+        M_KF1: begin
+          o_mul_a = $signed({2'b00, i_profile.fll_c1.mant});
+          o_mul_b = i_ef;
+        end
+        M_KF2: begin
+          o_mul_a = $signed({2'b00, i_profile.fll_c2.mant});
+          o_mul_b = i_ef;
+        end
+        M_KD0: begin
+          o_mul_a = $signed({2'b00, i_profile.dll_c0.mant});
+          o_mul_b = i_ec;
+        end
+        M_KD1: begin
+          o_mul_a = $signed({2'b00, i_profile.dll_c1.mant});
+          o_mul_b = i_ec;
+        end
+        M_AID_HIGH: begin
+          o_mul_a = LOOP_MUL_W'($signed(i_carrier_step[NCO_W-1:16]));
+          o_mul_b = LOOP_MUL_W'(AID_MULT);
+        end
+        M_AID_LOW: begin
+          o_mul_a = $signed({2'b00, i_carrier_step[15:0]});
+          o_mul_b = LOOP_MUL_W'(AID_MULT);
+        end
+        M_INIT_HIGH: begin
+          o_mul_a = LOOP_MUL_W'($signed(i_init_carrier[NCO_W-1:16]));
+          o_mul_b = LOOP_MUL_W'(AID_MULT);
+        end
+        default: begin
+          o_mul_a = $signed({2'b00, i_init_carrier[15:0]});
+          o_mul_b = LOOP_MUL_W'(AID_MULT);
+        end
+      endcase
+    end
   end
 
   // CORDIC chain: prompt, early, late
@@ -259,8 +273,7 @@ module mrl_loop_operands
     o_div_start |-> i_step inside {S_DIV_LOCK, S_DIV_FLL, S_DIV_CN0, S_DIV_DLL});
   a_multiplier_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mul_valid |-> i_step inside {S_INIT_ISSUE, S_AID_ISSUE, S_POWER_ISSUE, S_POWER_DRAIN,
-                                   S_ERROR_ISSUE, S_GAIN_ISSUE});
+    o_mul_valid |-> i_step inside {S_INIT, S_POWER_ISSUE, S_POWER_DRAIN, S_ERROR_ISSUE, S_FILTER});
 `endif
 
 endmodule

@@ -269,7 +269,6 @@ package mrl_loop_pkg;
   endfunction
 
   // Register value of a status item from its state word
-  // Register value of a status item from its state word
   function automatic logic [31:0] status_value(loop_stat_item_e item, state_word_t word,
                                                logic carrier_lock, logic code_lock);
     case (item)
@@ -285,45 +284,71 @@ package mrl_loop_pkg;
   // Shared multiplier of the loop engine
   localparam int LOOP_MUL_W = 18;
   localparam int LOOP_PRODUCT_W = 2 * LOOP_MUL_W;
-  localparam int LOOP_TAG_W = 5;
+  localparam int LOOP_TAG_W = 4;
 
-  // Multiplier result slots
+  // Destinations of the multiplier results, and the tag of a product that the filter takes
   typedef enum logic [LOOP_TAG_W-1:0] {
-    P_AID_HIGH = 5'd0,
-    P_AID_LOW  = 5'd1,
-    P_I2_SQ    = 5'd2,
-    P_Q2_SQ    = 5'd3,
-    P_CROSS_A  = 5'd4,
-    P_CROSS_B  = 5'd5,
-    P_DOT_A    = 5'd6,
-    P_DOT_B    = 5'd7,
-    P_I1_SQ    = 5'd8,
-    P_Q1_SQ    = 5'd9,
-    P_NB_I     = 5'd10,
-    P_NB_Q     = 5'd11,
-    P_EC       = 5'd12,
-    P_EF       = 5'd13,
-    P_LOCK_THR = 5'd14,
-    P_CN0_THR  = 5'd15,
-    P_KP0      = 5'd16,
-    P_KP1      = 5'd17,
-    P_KP2      = 5'd18,
-    P_KF1      = 5'd19,
-    P_KF2      = 5'd20,
-    P_KD0      = 5'd21,
-    P_KD1      = 5'd22
+    P_I2_SQ    = 4'd0,
+    P_Q2_SQ    = 4'd1,
+    P_LOCK_NUM = 4'd2,
+    P_CROSS_A  = 4'd3,
+    P_CROSS_B  = 4'd4,
+    P_DOT_A    = 4'd5,
+    P_DOT_B    = 4'd6,
+    P_I1_SQ    = 4'd7,
+    P_Q1_SQ    = 4'd8,
+    P_NB_I     = 4'd9,
+    P_NB_Q     = 4'd10,
+    P_EC       = 4'd11,
+    P_EF       = 4'd12,
+    P_LOCK_THR = 4'd13,
+    P_CN0_THR  = 4'd14,
+    P_STREAM   = 4'd15
   } loop_product_e;
 
-  localparam int LOOP_PRODUCTS = 23;
+  // Products of the filter and starting-rate programs
+  typedef enum logic [3:0] {
+    M_KP0,
+    M_KP1,
+    M_KP2,
+    M_KF1,
+    M_KF2,
+    M_KD0,
+    M_KD1,
+    M_AID_HIGH,
+    M_AID_LOW,
+    M_INIT_HIGH,
+    M_INIT_LOW
+  } loop_stream_e;
+
+  // Operands of the filter accumulator
+  typedef enum logic [2:0] {
+    A_ZERO,
+    A_ACC,
+    A_DOUBLE,
+    A_Y,
+    A_AID,
+    A_INVERT
+  } filter_a_e;
+
+  typedef enum logic [2:0] {
+    B_TERM,
+    B_Y_BIT,
+    B_W1,
+    B_W2,
+    B_V,
+    B_NOMINAL,
+    B_NOMINAL_LESS,
+    B_INIT_CODE
+  } filter_b_e;
+
+  localparam int FILTER_TICK_W = 6;
 
   // Engine steps
   typedef enum logic [5:0] {
     S_IDLE,
     S_LOAD,
-    S_INIT_ISSUE,
-    S_INIT_DRAIN,
-    S_INIT_AID,
-    S_INIT_APPLY,
+    S_INIT,
     S_RESTART,
     S_SHIFT,
     S_NORMALIZE,
@@ -338,19 +363,7 @@ package mrl_loop_pkg;
     S_ERROR_ISSUE,
     S_ERROR_DRAIN,
     S_ERRORS,
-    S_GAIN_ISSUE,
-    S_GAIN_DRAIN,
-    S_SCALE,
-    S_RATE_INTEG,
-    S_RATE_SCALE,
-    S_RATE_SCALE_SUM,
-    S_FREQ_SUM,
-    S_FREQ_INTEG,
-    S_CARRIER,
-    S_AID_ISSUE,
-    S_AID_DRAIN,
-    S_AID_SUM,
-    S_CODE,
+    S_FILTER,
     S_LOCK,
     S_DONE,
     S_DECIDE,
