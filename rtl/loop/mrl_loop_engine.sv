@@ -201,20 +201,26 @@ module mrl_loop_engine
 
   assign arrival_sum = arrival_base + arrival;
 
-  // Frequency error with the data bit wiped, clamped to the power
-  logic signed [DIV_W:0] power_wide;
-  logic signed [DIV_W:0] cross_wiped;
-  logic signed [DIV_W:0] cross_clamped;
-  assign power_wide = (DIV_W + 1)'(power_r);
-  assign cross_wiped = dot_negative_r ? -fll_num_r : fll_num_r;
-  assign cross_clamped = cross_wiped > power_wide ? power_wide
-                       : cross_wiped < -power_wide ? -power_wide : cross_wiped;
-
   // Magnitudes for the code discriminator
   logic signed [CORDIC_W:0] dll_num;
   logic [DIV_W-1:0] dll_den;
   assign dll_num = (CORDIC_W + 1)'(magnitude_e_r) - (CORDIC_W + 1)'(magnitude_l_r);
   assign dll_den = DIV_W'(magnitude_e_r) + DIV_W'(magnitude_l_r);
+
+  // Sign each ratio, with the data bit wiped from the frequency error
+  logic quotient_negative;
+  logic signed [LOOP_MUL_W-1:0] signed_quotient;
+
+  always_comb begin
+    case (step_r)
+      S_DIV_FLL: quotient_negative = (fll_num_r < 0) != dot_negative_r;
+      S_DIV_DLL: quotient_negative = dll_num < 0;
+      default:   quotient_negative = lock_num_r < 0;
+    endcase
+  end
+
+  assign signed_quotient = quotient_negative ? -LOOP_MUL_W'(div_quotient)
+                                             : LOOP_MUL_W'(div_quotient);
 
   // Lock windows
   logic [WINDOW_W-1:0] lock_window;
@@ -228,7 +234,7 @@ module mrl_loop_engine
   assign lock_threshold = state_r.carrier_lock ? i_cfg.lock_lose : i_cfg.lock_threshold;
   assign cn0_threshold  = state_r.code_lock ? i_cfg.cn0_lose : i_cfg.cn0_threshold;
 
-  // Filter and starting rates on one accumulator
+  // Run the filter and starting rates on one accumulator
   logic stream_valid;
   loop_stream_e stream_op;
   logic filter_last;
@@ -345,7 +351,7 @@ module mrl_loop_engine
       .o_lock_lost        (detect_lock_lost)
   );
 
-  // Product destinations
+  // Store each product where it goes
   always_ff @(posedge i_clk) begin
     if (mul_out_valid) begin
       case (mul_out_tag)
@@ -366,8 +372,6 @@ module mrl_loop_engine
         P_CN0_THR: cn0_limit_r <= LOCK_SUM_W'(mul_product);
         default: ;
       endcase
-    end else if (step_r == S_POWER_SUMS) begin
-      fll_num_r <= cross_clamped;
     end
   end
 
@@ -529,7 +533,7 @@ module mrl_loop_engine
         S_DIV_LOCK: begin
           div_started_r <= 1'b1;
           if (div_done) begin
-            lock_ratio_r <= lock_num_r < 0 ? -LOOP_MUL_W'(div_quotient) : LOOP_MUL_W'(div_quotient);
+            lock_ratio_r <= signed_quotient;
             div_started_r <= 1'b0;
             step_r <= S_DIV_FLL;
           end
@@ -537,8 +541,7 @@ module mrl_loop_engine
         S_DIV_FLL: begin
           div_started_r <= 1'b1;
           if (div_done) begin
-            fll_ratio_r <= !state_r.prev_valid ? '0
-                         : fll_num_r < 0 ? -LOOP_MUL_W'(div_quotient) : LOOP_MUL_W'(div_quotient);
+            fll_ratio_r <= state_r.prev_valid ? signed_quotient : '0;
             div_started_r <= 1'b0;
             step_r <= S_DIV_CN0;
           end
@@ -559,7 +562,7 @@ module mrl_loop_engine
         S_DIV_DLL: begin
           div_started_r <= 1'b1;
           if (div_done) begin
-            dll_ratio_r <= dll_num < 0 ? -LOOP_MUL_W'(div_quotient) : LOOP_MUL_W'(div_quotient);
+            dll_ratio_r <= signed_quotient;
             issue_r <= '0;
             step_r <= S_ERROR_ISSUE;
           end
@@ -568,7 +571,7 @@ module mrl_loop_engine
         // Discriminator scaling and thresholds
         S_ERROR_ISSUE: begin
           issue_r <= issue_r + 1'b1;
-          if (issue_r == 3'd3) begin
+          if (mul_tag == P_CN0_THR) begin
             step_r <= S_ERROR_DRAIN;
           end
         end
@@ -583,7 +586,7 @@ module mrl_loop_engine
           step_r <= S_FILTER;
         end
 
-        // Filter state, carrier and code steps
+        // Run the filter program
         S_FILTER: begin
           tick_r <= tick_r + 1'b1;
           if (filter_w2_write) begin

@@ -34,14 +34,14 @@ module mrl_loop_filter
   localparam int TERM_W = LOOP_PRODUCT_W + 32;
   localparam logic signed [WIDE_W-1:0] NOMINAL_STEP = WIDE_W'($signed({1'b0, CODE_STEP_NOMINAL}));
 
-  // Ticks of the starting-rate program
+  // Number the starting-rate ticks
   localparam logic [FILTER_TICK_W-1:0] INIT_AID_HIGH = 6'd2;
   localparam logic [FILTER_TICK_W-1:0] INIT_AID_LOW = 6'd3;
   localparam logic [FILTER_TICK_W-1:0] INIT_AID = 6'd4;
   localparam logic [FILTER_TICK_W-1:0] INIT_CODE = 6'd5;
   localparam logic [FILTER_TICK_W-1:0] INIT_LAST = 6'd6;
 
-  // Ticks of the filter program
+  // Number the filter ticks
   localparam logic [FILTER_TICK_W-1:0] RATE_TERM_P = 6'd2;
   localparam logic [FILTER_TICK_W-1:0] RATE_TERM_F = 6'd3;
   localparam logic [FILTER_TICK_W-1:0] RATE_ADD = 6'd9;
@@ -67,7 +67,7 @@ module mrl_loop_filter
   logic signed [WIDE_W-1:0] acc_r;
   logic signed [WIDE_W-1:0] y_r;
 
-  // Product that arrives at a tick
+  // Find the product that arrives at a tick
   function automatic logic [4:0] stream_at(loop_step_e step, logic [FILTER_TICK_W-1:0] tick);
     if (step == S_INIT) begin
       case (tick)
@@ -103,7 +103,7 @@ module mrl_loop_filter
   assign o_mul_valid = issue[4];
   assign o_mul_op = loop_stream_e'(issue[3:0]);
 
-  // Shift and order gate of the arriving product
+  // Shift and gate the arriving product
   logic term_on;
   logic [5:0] term_shift;
   logic signed [TERM_W-1:0] term;
@@ -141,7 +141,7 @@ module mrl_loop_filter
 
   assign term = (term_on ? TERM_W'(i_product) : '0) <<< term_shift;
 
-  // Program of the accumulator
+  // Decode the tick into accumulator operations
   filter_a_e a_select;
   filter_b_e b_select;
   logic b_high;
@@ -197,7 +197,7 @@ module mrl_loop_filter
       endcase
     end else if (i_step == S_FILTER) begin
       case (i_tick)
-        // Rate integrator
+        // Step the rate integrator
         RATE_TERM_P: begin
           b_select = B_TERM;
           to_y = 1'b1;
@@ -219,7 +219,7 @@ module mrl_loop_filter
           to_y = 1'b1;
         end
 
-        // Frequency integrator
+        // Step the frequency integrator
         FREQ_TERM_F: begin
           a_select = A_Y;
           b_select = B_TERM;
@@ -241,7 +241,7 @@ module mrl_loop_filter
           to_y = 1'b1;
         end
 
-        // Code integrator and carrier step
+        // Step the code integrator and the carrier
         CODE_ADD: begin
           a_select = A_ACC;
           b_select = B_V;
@@ -261,7 +261,7 @@ module mrl_loop_filter
         end
         CARRIER_WRITE: o_carrier_write = 1'b1;
 
-        // Carrier aiding and code step
+        // Aid the code step
         AID_HIGH: begin
           b_select = B_TERM;
           to_acc   = 1'b1;
@@ -328,7 +328,7 @@ module mrl_loop_filter
     end
   end
 
-  // Operands
+  // Select the operands
   logic signed [WIDE_W-1:0] a_value;
   logic signed [WIDE_W-1:0] b_value;
   logic signed [WIDE_W-1:0] b_full;
@@ -361,7 +361,7 @@ module mrl_loop_filter
   assign b_value = b_high ? b_full >>> 32 : b_full;
   assign sum = a_value + b_value;
 
-  // Accumulator and term sum
+  // Register the sum
   always_ff @(posedge i_clk) begin
     if (to_acc) begin
       acc_r <= sum;
@@ -371,13 +371,13 @@ module mrl_loop_filter
     end
   end
 
-  // Clamped results
+  // Clamp the results
   assign o_wide = rate_clear ? '0 : sat64(wide_shift ? acc_r <<< 32 : acc_r);
   assign o_carrier = sat32(acc_r);
   assign o_code = satu32(acc_r);
 
 `ifndef SYNTHESIS
-  // Program checks
+  // Check the program
   a_one_destination :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(to_acc && to_y));
   a_term_arrives :

@@ -52,13 +52,14 @@ module mrl_loop_operands
     output logic          [      DIV_W-1:0] o_div_divisor
 );
 
-  // Data-wiped pair sums for the power ratio
-  logic signed [LOOP_MUL_W-1:0] nb_i_sum;
-  logic signed [LOOP_MUL_W-1:0] nb_q_sum;
-  assign nb_i_sum = (i_i1 < 0 ? -LOOP_MUL_W'(i_i1) : LOOP_MUL_W'(i_i1))
-                  + (i_i2 < 0 ? -LOOP_MUL_W'(i_i2) : LOOP_MUL_W'(i_i2));
-  assign nb_q_sum = (i_i1 < 0 ? -LOOP_MUL_W'(i_q1) : LOOP_MUL_W'(i_q1))
-                  + (i_i2 < 0 ? -LOOP_MUL_W'(i_q2) : LOOP_MUL_W'(i_q2));
+  // Wipe the data bit from the pair sum of I (first drain cycle) or Q (second)
+  logic signed [NORM_W-1:0] nb_first;
+  logic signed [NORM_W-1:0] nb_second;
+  logic signed [LOOP_MUL_W-1:0] nb_sum;
+  assign nb_first = i_issue[0] ? i_q1 : i_i1;
+  assign nb_second = i_issue[0] ? i_q2 : i_i2;
+  assign nb_sum = (i_i1 < 0 ? -LOOP_MUL_W'(nb_first) : LOOP_MUL_W'(nb_first))
+                + (i_i2 < 0 ? -LOOP_MUL_W'(nb_second) : LOOP_MUL_W'(nb_second));
 
   // Operand select of the multiplier
   always_comb begin
@@ -117,13 +118,13 @@ module mrl_loop_operands
         case (i_issue)
           3'd0: begin
             o_mul_tag = P_NB_I;
-            o_mul_a   = nb_i_sum;
-            o_mul_b   = nb_i_sum;
+            o_mul_a   = nb_sum;
+            o_mul_b   = nb_sum;
           end
           3'd1: begin
             o_mul_tag = P_NB_Q;
-            o_mul_a   = nb_q_sum;
-            o_mul_b   = nb_q_sum;
+            o_mul_a   = nb_sum;
+            o_mul_b   = nb_sum;
           end
           default: begin
             o_mul_tag = P_LOCK_NUM;
@@ -160,7 +161,7 @@ module mrl_loop_operands
       default: ;
     endcase
 
-    // Products of the filter, taken as they arrive
+    // Issue the filter products
     if (i_stream_valid) begin
       o_mul_valid = 1'b1;
       o_mul_tag   = P_STREAM;
@@ -214,40 +215,48 @@ module mrl_loop_operands
   end
 
   // CORDIC chain: prompt, early, late
+  logic signed [ACC_W-1:0] cordic_i;
+  logic signed [ACC_W-1:0] cordic_q;
+
   always_comb begin
     o_cordic_start = 1'b0;
-    o_cordic_x = '0;
-    o_cordic_y = '0;
+    cordic_i = i_dump.ip;
+    cordic_q = i_dump.qp;
     if (i_step == S_NORMALIZE) begin
       o_cordic_start = 1'b1;
-      o_cordic_x = i_dump.ip < 0 ? -CORDIC_W'(i_dump.ip) : CORDIC_W'(i_dump.ip);
-      o_cordic_y = i_dump.ip < 0 ? -CORDIC_W'(i_dump.qp) : CORDIC_W'(i_dump.qp);
     end else if (i_cordic_done && i_cordic_phase == 2'd0) begin
       o_cordic_start = 1'b1;
-      o_cordic_x = i_dump.ie < 0 ? -CORDIC_W'(i_dump.ie) : CORDIC_W'(i_dump.ie);
-      o_cordic_y = i_dump.ie < 0 ? -CORDIC_W'(i_dump.qe) : CORDIC_W'(i_dump.qe);
+      cordic_i = i_dump.ie;
+      cordic_q = i_dump.qe;
     end else if (i_cordic_done && i_cordic_phase == 2'd1) begin
       o_cordic_start = 1'b1;
-      o_cordic_x = i_dump.il < 0 ? -CORDIC_W'(i_dump.il) : CORDIC_W'(i_dump.il);
-      o_cordic_y = i_dump.il < 0 ? -CORDIC_W'(i_dump.ql) : CORDIC_W'(i_dump.ql);
+      cordic_i = i_dump.il;
+      cordic_q = i_dump.ql;
     end
   end
 
-  // Divider operands
+  // Fold the pair into the right half-plane on one pair of negators
+  assign o_cordic_x = cordic_i < 0 ? -CORDIC_W'(cordic_i) : CORDIC_W'(cordic_i);
+  assign o_cordic_y = cordic_i < 0 ? -CORDIC_W'(cordic_q) : CORDIC_W'(cordic_q);
+
+  // Select the divider operands, with one magnitude for the three signed ratios
+  logic signed [DIV_W:0] numerator;
+  logic [DIV_W-1:0] magnitude;
+  assign magnitude = DIV_W'(numerator < 0 ? -numerator : numerator);
+
   always_comb begin
     o_div_start = 1'b0;
-    o_div_dividend = '0;
-    o_div_divisor = '0;
+    numerator = i_lock_num;
+    o_div_dividend = magnitude;
+    o_div_divisor = i_power;
     case (i_step)
       S_DIV_LOCK: begin
         o_div_start = !i_div_started;
-        o_div_dividend = DIV_W'(i_lock_num < 0 ? -i_lock_num : i_lock_num);
-        o_div_divisor = i_power;
       end
       S_DIV_FLL: begin
         o_div_start = !i_div_started;
-        o_div_dividend = DIV_W'(i_fll_num < 0 ? -i_fll_num : i_fll_num);
-        o_div_divisor = i_power;
+        numerator = i_fll_num;
+        o_div_dividend = magnitude > i_power ? i_power : magnitude;
       end
       S_DIV_CN0: begin
         o_div_start = !i_div_started;
@@ -256,7 +265,7 @@ module mrl_loop_operands
       end
       S_DIV_DLL: begin
         o_div_start = !i_div_started;
-        o_div_dividend = DIV_W'(i_dll_num < 0 ? -i_dll_num : i_dll_num);
+        numerator = i_dll_num;
         o_div_divisor = i_dll_den;
       end
       default: ;

@@ -286,7 +286,7 @@ package mrl_loop_pkg;
   localparam int LOOP_PRODUCT_W = 2 * LOOP_MUL_W;
   localparam int LOOP_TAG_W = 4;
 
-  // Destinations of the multiplier results, and the tag of a product that the filter takes
+  // Destinations of the multiplier results, and the tag of a product the filter takes
   typedef enum logic [LOOP_TAG_W-1:0] {
     P_I2_SQ    = 4'd0,
     P_Q2_SQ    = 4'd1,
