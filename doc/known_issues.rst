@@ -116,8 +116,8 @@ Missed or unmeasured targets
      - Not laid out. At about 160,000 cells it is far above the 40,000 cells that one layout run takes,
        and no reduced-size build of the unit exists.
    * - ``pnr.mrl_loop``
-     - Not laid out. At about 65,000 cells with its state in SRAM it is above the 40,000 cells that
-       one layout run takes, and no reduced-size build of the unit exists.
+     - Not laid out. At about 42,000 cells (``make synth-unit UNIT=mrl_loop``) it is above the 40,000
+       cells that one layout run takes, and no reduced-size build of the unit exists.
    * - ``pnr.mrl_acq``
      - Not laid out. With both FFT engines it has about 338,000 cells, and no reduced-size build of
        the unit exists.
@@ -182,9 +182,9 @@ Weaknesses and untested paths
      - One whole data bit per channel is scored, because only bit sync with threshold 1 fits in the
        60 ms limit of a sample-level run.
    * - File size
-     - Four files hold more than about 600 lines of logic, counted without blank and comment lines:
-       ``mrl_acq_xcorr.sv`` (807), ``mrl_acq_ctrl.sv`` (715), ``mrl_csr.sv`` (659) and
-       ``mrl_loop_engine.sv`` (651). They are not split yet.
+     - Three files hold more than about 600 lines of logic, counted without blank and comment lines:
+       ``mrl_acq_xcorr.sv`` (807), ``mrl_acq_ctrl.sv`` (715) and ``mrl_csr.sv`` (659). They are not
+       split yet.
    * - Yosys state-machine pass
      - Turned off in synthesis because Yosys 0.69 crashes in it on this design, so state registers keep
        the encoding written in the RTL.

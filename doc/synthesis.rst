@@ -318,6 +318,44 @@ narrowest IHP dual-port macros hold 64 words, so the FIFO would take three 64-wo
 0.145 mm² by their datasheet areas, half of it unused) plus a registered output stage to keep its
 combinational head. The saving is under 0.04 mm², and each macro adds a placement blockage and
 power-grid straps, so the FIFO is kept in flops. It is below the 4,096-bit limit of the flow.
+
+The loop filters were then moved onto one shared accumulator, the multiplier products are summed as
+they arrive instead of being stored, and the negators of the CORDIC and divider operands are shared
+(see the loop engine section). The unit was measured before and after this change with
+``make synth-unit UNIT=mrl_loop``, which runs the flow's Yosys step and then OpenSTA and
+``repair_design`` at the slow corner. Both runs were made on 20 December 2026.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, whole ``mrl_loop``
+     - 64,551
+     - 41,975
+   * - Flops
+     - 7,349
+     - 6,086
+   * - Cell area without the macro (mm²)
+     - 1.003
+     - 0.722
+   * - Cells of ``mrl_loop_engine`` (with its submodules)
+     - 51,098
+     - 28,483
+   * - Worst setup slack after buffering
+     - 2.436 ns
+     - 2.436 ns
+   * - Failing setup endpoints after buffering
+     - 0
+     - 0
+
+The ``mrl_loop_engine`` module itself falls from 38,911 cells and 3,269 flops to 11,993 cells and
+1,856 flops, and the new ``mrl_loop_filter`` takes 4,265 cells and 152 flops. After buffering the
+unit has 46,618 instances, against 70,159 before. A service without status reads now takes at most
+180 cycles against the bound of 256, as counted in the loop engine section.
+
 Register read path
 ------------------
 
