@@ -181,6 +181,14 @@ Weaknesses and untested paths
    * - End-to-end data bits
      - One whole data bit per channel is scored, because only bit sync with threshold 1 fits in the
        60 ms limit of a sample-level run.
+   * - Loop clamp coverage
+     - The stimulus of the random loop test depends on the engine's timing. When the service grew by
+       a few cycles, its run with the default seed went from 33,432 dumps with 355 integrator and 243
+       rate clamps to 19,695 dumps with 10 integrator clamps and no 32-bit rate clamp
+       (``make test-loop``, test ``loop.random``). The same binary run by hand with ``+seed=2`` and
+       ``+seed=4`` clamped 48 and 266 integrators and 34 and 73 rates, with no error. The suite runs
+       only the default seed, so the clamps of the carrier and code steps are not checked in every
+       run.
    * - File size
      - Three files hold more than about 600 lines of logic, counted without blank and comment lines:
        ``mrl_acq_xcorr.sv`` (807), ``mrl_acq_ctrl.sv`` (715) and ``mrl_csr.sv`` (659). They are not

@@ -608,8 +608,8 @@ service_bound        16 dumps on the same sample, in real time for 30 ms. Each d
 jitter               Use case 3, described above.
 ==================== ==========================================================================
 
-The last service-bound run (``make test-loop``) measured at most 178 cycles from a pop to its update
-and at most 3,125 cycles from a mailbox to its update.
+The last service-bound run (``make test-loop``) measured at most 184 cycles from a pop to its update
+and at most 3,253 cycles from a mailbox to its update.
 
 The suite needs about 140 s of processor time, which ``make test-loop`` spreads over two
 simulations at a time. The jitter test takes about 40 s, random 30 s, idle_restart and
