@@ -9,6 +9,8 @@ module mrl_loop_operands
     input  logic                            i_rst_n,
     input  loop_step_e                      i_step,
     input  logic          [            2:0] i_issue,
+    input  logic                            i_stream_valid,
+    input  loop_stream_e                    i_stream_op,
     /* verilator lint_off UNUSEDSIGNAL */
     input  dump_t                           i_dump,
     input  loop_profile_t                   i_profile,
@@ -50,35 +52,22 @@ module mrl_loop_operands
     output logic          [      DIV_W-1:0] o_div_divisor
 );
 
-  // Data-wiped pair sums for the power ratio
-  logic signed [LOOP_MUL_W-1:0] nb_i_sum;
-  logic signed [LOOP_MUL_W-1:0] nb_q_sum;
-  assign nb_i_sum = (i_i1 < 0 ? -LOOP_MUL_W'(i_i1) : LOOP_MUL_W'(i_i1))
-                  + (i_i2 < 0 ? -LOOP_MUL_W'(i_i2) : LOOP_MUL_W'(i_i2));
-  assign nb_q_sum = (i_i1 < 0 ? -LOOP_MUL_W'(i_q1) : LOOP_MUL_W'(i_q1))
-                  + (i_i2 < 0 ? -LOOP_MUL_W'(i_q2) : LOOP_MUL_W'(i_q2));
+  // Wipe the data bit from the pair sum of I (first drain cycle) or Q (second)
+  logic signed [NORM_W-1:0] nb_first;
+  logic signed [NORM_W-1:0] nb_second;
+  logic signed [LOOP_MUL_W-1:0] nb_sum;
+  assign nb_first = i_issue[0] ? i_q1 : i_i1;
+  assign nb_second = i_issue[0] ? i_q2 : i_i2;
+  assign nb_sum = (i_i1 < 0 ? -LOOP_MUL_W'(nb_first) : LOOP_MUL_W'(nb_first))
+                + (i_i2 < 0 ? -LOOP_MUL_W'(nb_second) : LOOP_MUL_W'(nb_second));
 
   // Operand select of the multiplier
   always_comb begin
     o_mul_valid = 1'b0;
-    o_mul_tag = P_AID_HIGH;
+    o_mul_tag = P_STREAM;
     o_mul_a = '0;
     o_mul_b = '0;
     case (i_step)
-      S_INIT_ISSUE: begin
-        o_mul_valid = 1'b1;
-        o_mul_tag = i_issue[0] ? P_AID_LOW : P_AID_HIGH;
-        o_mul_a = i_issue[0] ? $signed({2'b00, i_init_carrier[15:0]}) :
-            LOOP_MUL_W'($signed(i_init_carrier[NCO_W-1:16]));
-        o_mul_b = LOOP_MUL_W'(AID_MULT);
-      end
-      S_AID_ISSUE: begin
-        o_mul_valid = 1'b1;
-        o_mul_tag = i_issue[0] ? P_AID_LOW : P_AID_HIGH;
-        o_mul_a = i_issue[0] ? $signed({2'b00, i_carrier_step[15:0]}) :
-            LOOP_MUL_W'($signed(i_carrier_step[NCO_W-1:16]));
-        o_mul_b = LOOP_MUL_W'(AID_MULT);
-      end
       S_POWER_ISSUE: begin
         o_mul_valid = 1'b1;
         case (i_issue)
@@ -99,7 +88,7 @@ module mrl_loop_operands
           end
           3'd3: begin
             o_mul_tag = P_CROSS_B;
-            o_mul_a   = LOOP_MUL_W'(i_q1);
+            o_mul_a   = -LOOP_MUL_W'(i_q1);
             o_mul_b   = LOOP_MUL_W'(i_i2);
           end
           3'd4: begin
@@ -125,10 +114,24 @@ module mrl_loop_operands
         endcase
       end
       S_POWER_DRAIN: begin
-        o_mul_valid = i_issue < 3'd2;
-        o_mul_tag = i_issue[0] ? P_NB_Q : P_NB_I;
-        o_mul_a = i_issue[0] ? nb_q_sum : nb_i_sum;
-        o_mul_b = i_issue[0] ? nb_q_sum : nb_i_sum;
+        o_mul_valid = i_issue < 3'd3;
+        case (i_issue)
+          3'd0: begin
+            o_mul_tag = P_NB_I;
+            o_mul_a   = nb_sum;
+            o_mul_b   = nb_sum;
+          end
+          3'd1: begin
+            o_mul_tag = P_NB_Q;
+            o_mul_a   = nb_sum;
+            o_mul_b   = nb_sum;
+          end
+          default: begin
+            o_mul_tag = P_LOCK_NUM;
+            o_mul_a   = LOOP_MUL_W'(i_i2) + LOOP_MUL_W'(i_q2);
+            o_mul_b   = LOOP_MUL_W'(i_i2) - LOOP_MUL_W'(i_q2);
+          end
+        endcase
       end
       S_ERROR_ISSUE: begin
         o_mul_valid = 1'b1;
@@ -155,85 +158,105 @@ module mrl_loop_operands
           end
         endcase
       end
-      S_GAIN_ISSUE: begin
-        o_mul_valid = 1'b1;
-        case (i_issue)
-          3'd0: begin
-            o_mul_tag = P_KP0;
-            o_mul_a   = $signed({2'b00, i_profile.pll_c0.mant});
-            o_mul_b   = i_ep;
-          end
-          3'd1: begin
-            o_mul_tag = P_KP1;
-            o_mul_a   = $signed({2'b00, i_profile.pll_c1.mant});
-            o_mul_b   = i_ep;
-          end
-          3'd2: begin
-            o_mul_tag = P_KP2;
-            o_mul_a   = $signed({2'b00, i_profile.pll_c2.mant});
-            o_mul_b   = i_ep;
-          end
-          3'd3: begin
-            o_mul_tag = P_KF1;
-            o_mul_a   = $signed({2'b00, i_profile.fll_c1.mant});
-            o_mul_b   = i_ef;
-          end
-          3'd4: begin
-            o_mul_tag = P_KF2;
-            o_mul_a   = $signed({2'b00, i_profile.fll_c2.mant});
-            o_mul_b   = i_ef;
-          end
-          3'd5: begin
-            o_mul_tag = P_KD0;
-            o_mul_a   = $signed({2'b00, i_profile.dll_c0.mant});
-            o_mul_b   = i_ec;
-          end
-          default: begin
-            o_mul_tag = P_KD1;
-            o_mul_a   = $signed({2'b00, i_profile.dll_c1.mant});
-            o_mul_b   = i_ec;
-          end
-        endcase
-      end
       default: ;
     endcase
-  end
 
-  // CORDIC chain: prompt, early, late
-  always_comb begin
-    o_cordic_start = 1'b0;
-    o_cordic_x = '0;
-    o_cordic_y = '0;
-    if (i_step == S_NORMALIZE) begin
-      o_cordic_start = 1'b1;
-      o_cordic_x = i_dump.ip < 0 ? -CORDIC_W'(i_dump.ip) : CORDIC_W'(i_dump.ip);
-      o_cordic_y = i_dump.ip < 0 ? -CORDIC_W'(i_dump.qp) : CORDIC_W'(i_dump.qp);
-    end else if (i_cordic_done && i_cordic_phase == 2'd0) begin
-      o_cordic_start = 1'b1;
-      o_cordic_x = i_dump.ie < 0 ? -CORDIC_W'(i_dump.ie) : CORDIC_W'(i_dump.ie);
-      o_cordic_y = i_dump.ie < 0 ? -CORDIC_W'(i_dump.qe) : CORDIC_W'(i_dump.qe);
-    end else if (i_cordic_done && i_cordic_phase == 2'd1) begin
-      o_cordic_start = 1'b1;
-      o_cordic_x = i_dump.il < 0 ? -CORDIC_W'(i_dump.il) : CORDIC_W'(i_dump.il);
-      o_cordic_y = i_dump.il < 0 ? -CORDIC_W'(i_dump.ql) : CORDIC_W'(i_dump.ql);
+    // Issue the filter products
+    if (i_stream_valid) begin
+      o_mul_valid = 1'b1;
+      o_mul_tag   = P_STREAM;
+      case (i_stream_op)
+        M_KP0: begin
+          o_mul_a = $signed({2'b00, i_profile.pll_c0.mant});
+          o_mul_b = i_ep;
+        end
+        M_KP1: begin
+          o_mul_a = $signed({2'b00, i_profile.pll_c1.mant});
+          o_mul_b = i_ep;
+        end
+        M_KP2: begin
+          o_mul_a = $signed({2'b00, i_profile.pll_c2.mant});
+          o_mul_b = i_ep;
+        end
+        M_KF1: begin
+          o_mul_a = $signed({2'b00, i_profile.fll_c1.mant});
+          o_mul_b = i_ef;
+        end
+        M_KF2: begin
+          o_mul_a = $signed({2'b00, i_profile.fll_c2.mant});
+          o_mul_b = i_ef;
+        end
+        M_KD0: begin
+          o_mul_a = $signed({2'b00, i_profile.dll_c0.mant});
+          o_mul_b = i_ec;
+        end
+        M_KD1: begin
+          o_mul_a = $signed({2'b00, i_profile.dll_c1.mant});
+          o_mul_b = i_ec;
+        end
+        M_AID_HIGH: begin
+          o_mul_a = LOOP_MUL_W'($signed(i_carrier_step[NCO_W-1:16]));
+          o_mul_b = LOOP_MUL_W'(AID_MULT);
+        end
+        M_AID_LOW: begin
+          o_mul_a = $signed({2'b00, i_carrier_step[15:0]});
+          o_mul_b = LOOP_MUL_W'(AID_MULT);
+        end
+        M_INIT_HIGH: begin
+          o_mul_a = LOOP_MUL_W'($signed(i_init_carrier[NCO_W-1:16]));
+          o_mul_b = LOOP_MUL_W'(AID_MULT);
+        end
+        default: begin
+          o_mul_a = $signed({2'b00, i_init_carrier[15:0]});
+          o_mul_b = LOOP_MUL_W'(AID_MULT);
+        end
+      endcase
     end
   end
 
-  // Divider operands
+  // CORDIC chain: prompt, early, late
+  logic signed [ACC_W-1:0] cordic_i;
+  logic signed [ACC_W-1:0] cordic_q;
+
+  always_comb begin
+    o_cordic_start = 1'b0;
+    cordic_i = i_dump.ip;
+    cordic_q = i_dump.qp;
+    if (i_step == S_NORMALIZE) begin
+      o_cordic_start = 1'b1;
+    end else if (i_cordic_done && i_cordic_phase == 2'd0) begin
+      o_cordic_start = 1'b1;
+      cordic_i = i_dump.ie;
+      cordic_q = i_dump.qe;
+    end else if (i_cordic_done && i_cordic_phase == 2'd1) begin
+      o_cordic_start = 1'b1;
+      cordic_i = i_dump.il;
+      cordic_q = i_dump.ql;
+    end
+  end
+
+  // Fold the pair into the right half-plane on one pair of negators
+  assign o_cordic_x = cordic_i < 0 ? -CORDIC_W'(cordic_i) : CORDIC_W'(cordic_i);
+  assign o_cordic_y = cordic_i < 0 ? -CORDIC_W'(cordic_q) : CORDIC_W'(cordic_q);
+
+  // Select the divider operands, with one magnitude for the three signed ratios
+  logic signed [DIV_W:0] numerator;
+  logic [DIV_W-1:0] magnitude;
+  assign magnitude = DIV_W'(numerator < 0 ? -numerator : numerator);
+
   always_comb begin
     o_div_start = 1'b0;
-    o_div_dividend = '0;
-    o_div_divisor = '0;
+    numerator = i_lock_num;
+    o_div_dividend = magnitude;
+    o_div_divisor = i_power;
     case (i_step)
       S_DIV_LOCK: begin
         o_div_start = !i_div_started;
-        o_div_dividend = DIV_W'(i_lock_num < 0 ? -i_lock_num : i_lock_num);
-        o_div_divisor = i_power;
       end
       S_DIV_FLL: begin
         o_div_start = !i_div_started;
-        o_div_dividend = DIV_W'(i_fll_num < 0 ? -i_fll_num : i_fll_num);
-        o_div_divisor = i_power;
+        numerator = i_fll_num;
+        o_div_dividend = magnitude > i_power ? i_power : magnitude;
       end
       S_DIV_CN0: begin
         o_div_start = !i_div_started;
@@ -242,7 +265,7 @@ module mrl_loop_operands
       end
       S_DIV_DLL: begin
         o_div_start = !i_div_started;
-        o_div_dividend = DIV_W'(i_dll_num < 0 ? -i_dll_num : i_dll_num);
+        numerator = i_dll_num;
         o_div_divisor = i_dll_den;
       end
       default: ;
@@ -259,8 +282,7 @@ module mrl_loop_operands
     o_div_start |-> i_step inside {S_DIV_LOCK, S_DIV_FLL, S_DIV_CN0, S_DIV_DLL});
   a_multiplier_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_mul_valid |-> i_step inside {S_INIT_ISSUE, S_AID_ISSUE, S_POWER_ISSUE, S_POWER_DRAIN,
-                                   S_ERROR_ISSUE, S_GAIN_ISSUE});
+    o_mul_valid |-> i_step inside {S_INIT, S_POWER_ISSUE, S_POWER_DRAIN, S_ERROR_ISSUE, S_FILTER});
 `endif
 
 endmodule
