@@ -14,11 +14,29 @@ if [ ${#jobs[@]} -eq 0 ]; then
   exit 1
 fi
 
+# Build the equivalence miter of each surviving mutant in formal/mutants/proofs.tsv
+if ! ids=$(python3 formal/mutants/miter.py list); then
+  echo "FAIL formal.mutants: the proof table could not be read"
+  failed=$((failed + 1))
+  ids=""
+fi
+for id in $ids; do
+  echo "formal: building the miter of mutant $id"
+  rm -rf "$out/mutant_$id"
+  if python3 formal/mutants/miter.py prepare --id "$id" --out "$out" >"$out/mutant_$id.prepare.log" 2>&1; then
+    jobs+=("$out/mutant_$id.sby")
+  else
+    echo "FAIL formal.mutant_$id: $(tail -1 "$out/mutant_$id.prepare.log")"
+    failed=$((failed + 1))
+  fi
+done
+
 for job in "${jobs[@]}"; do
   name=$(basename "$job" .sby)
   echo "formal: running $job"
+  start=$SECONDS
   if sby -f -d "$out/$name" "$job" >"$out/$name.log" 2>&1 && grep -q "DONE (PASS" "$out/$name.log"; then
-    echo "PASS formal.$name"
+    echo "PASS formal.$name ($((SECONDS - start)) s)"
     passed=$((passed + 1))
   else
     echo "FAIL formal.$name: $(grep -E 'DONE|ERROR|FAIL' "$out/$name.log" | tail -1)"
