@@ -14,6 +14,7 @@ import sys
 import time
 
 TABLE = "dv/mutants/mutants.tsv"
+PROOFS = "formal/mutants/proofs.tsv"
 WALL_LIMIT_SECONDS = 900
 SEED_TEXT = "murrelet-mutants"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
@@ -160,6 +161,31 @@ def known_failures():
         return set()
 
 
+def equivalence_proof(row, formal):
+    """Name the passing equivalence proof of a surviving row, or say why it does not count."""
+    try:
+        with open(PROOFS) as handle:
+            lines = [line for line in handle if not line.startswith("#")]
+    except OSError:
+        return "", ""
+    if row["id"] not in [proof["id"] for proof in csv.DictReader(lines, delimiter="\t")]:
+        return "", ""
+    name = f"formal.mutant_{row['id']}"
+    status = os.path.join(formal, f"mutant_{row['id']}", "status")
+    if not os.path.exists(status):
+        return "", f"{name} has no result in {formal} (run make formal first)"
+    with open(status) as handle:
+        result = handle.read().split()
+    if not result or result[0] != "PASS":
+        return "", f"{name} did not pass ({' '.join(result) or 'empty status'})"
+
+    # Count only a proof that ran after the last change of the table and the mutated file
+    inputs = [TABLE, PROOFS, row["file"]]
+    if any(os.path.exists(path) and os.path.getmtime(path) > os.path.getmtime(status) for path in inputs):
+        return "", f"{name} is older than {row['file']} or the tables (run make formal again)"
+    return name, ""
+
+
 def squeeze(text):
     return " ".join(text.split())
 
@@ -268,7 +294,7 @@ def run_one(build, tracked, row, build_jobs):
     return "survived", lines
 
 
-def run(build, units, only, jobs):
+def run(build, units, only, jobs, formal):
     rows = [row for row in read_table() if row["unit"] in units]
     if only:
         rows = [row for row in rows if row["id"] in only]
@@ -308,12 +334,24 @@ def run(build, units, only, jobs):
     errors = sorted((key for key, value in outcomes.items() if value == "error"), key=int)
     print(f"mutants: {killed} killed, {len(survived)} survived {survived}, "
           f"{len(errors)} did not run {errors}, of {len(rows)} in {time.monotonic() - started:.0f} s")
+
+    # Accept a survivor whose equivalence proof passed in make formal
+    by_id = {row["id"]: row for row in rows}
+    proven = []
+    for key in survived:
+        proof, note = equivalence_proof(by_id[key], formal)
+        if proof:
+            proven.append(key)
+            print(f"mutant {key}: SURVIVED, proven equivalent by {proof}")
+        elif note:
+            print(f"mutant {key}: SURVIVED, not proven: {note}")
     known = known_failures()
-    open_rows = [key for key in survived + errors if f"mutants.{key}" not in known]
+    open_rows = [key for key in survived + errors if key not in proven and f"mutants.{key}" not in known]
     for key in survived + errors:
-        if key not in open_rows:
+        if key not in open_rows and key not in proven:
             print(f"mutant {key}: listed in the known issues")
-    print(f"{killed} passed, {len(open_rows)} failed")
+    print(f"mutants: {len(proven)} survivors proven equivalent {proven}")
+    print(f"{killed + len(proven)} passed, {len(open_rows)} failed")
     return 0 if not open_rows else 1
 
 
@@ -332,6 +370,8 @@ def main():
     running.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
     running.add_argument("--only", nargs="*", default=[])
     running.add_argument("--jobs", type=int, default=0)
+    running.add_argument("--formal", default="",
+                         help="results of make formal, by default formal beside the build folder")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.unit, args.count, args.kind)
@@ -342,7 +382,9 @@ def main():
     units = args.units.split()
     if not units:
         sys.exit("mutants: FAILED, no unit is enabled (MUTANT_UNITS)")
-    return run(os.path.abspath(args.build), units, args.only, args.jobs)
+    build = os.path.abspath(args.build)
+    formal = os.path.abspath(args.formal or os.path.join(os.path.dirname(build), "formal"))
+    return run(build, units, args.only, args.jobs, formal)
 
 
 if __name__ == "__main__":
