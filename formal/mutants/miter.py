@@ -229,6 +229,12 @@ def prepare(identifier, out):
         handle.write("[script]\n")
         handle.write(f"read_slang -DSYNTHESIS --top {MITER} {' '.join(sources)}\n")
         handle.write(f"prep -top {MITER}\n")
+
+        # Start every flop of both copies from zero, so the flops without a reset match
+        if proof["start"] == "zero":
+            handle.write("memory_map\nopt -fast\nsetundef -zero -init\n")
+        elif proof["start"] != "free":
+            sys.exit(f"miter: FAILED, start {proof['start']} of mutant {identifier} is neither free nor zero")
     print(f"miter: wrote {job} ({len(packages)} shared packages, {len(mutant)} mutated modules)")
     return job
 
