@@ -1202,6 +1202,49 @@ A row counts as run only when its bench built and printed results. A build failu
 a result, or no result within 900 s of wall time is reported as a row that did not run. The target
 exits non-zero when a row survives or did not run and is not listed in the known issues.
 
+Equivalence proofs
+------------------
+
+A surviving row can be proved equivalent instead of killed. ``formal/mutants/proofs.tsv`` lists
+those rows, and ``make formal`` proves each of them with SymbiYosys as job ``mutant_<row>``. For
+every listed row, ``formal/mutants/miter.py`` copies the tracked files under ``rtl/`` into
+``build/formal`` and applies the row with the function that ``make mutants`` uses, so the fault
+lands on the line that the mutant run changes, even after edits have moved it. The modules of the
+copy are renamed, and a miter drives the original unit and the copy from the same inputs. Reset is
+held in the first cycle only. From the second cycle on, every output of the two must be equal in
+every cycle, and a reset at any later time (for example in the middle of a capture) is one of the
+free inputs. The port and register names are read from the unit with Yosys when the job is built,
+so a port that is added later is compared without an edit.
+
+A rules file in ``formal/mutants`` can add the input rules of the port as assumptions, limit the
+compare of an output to the cycles where the specification defines it, and state an invariant of
+the mutated register. With ``equal`` in the registers column, every other register of the unit's
+top module is also asserted equal in both copies, which lets k-induction close. An undecided or
+timed-out job fails ``make formal`` like any other.
+
+=== ========================== ============================================= ========================
+Row Unit                       Invariant given                               Engine
+=== ========================== ============================================= ========================
+7   ``mrl_fe_snap_ctrl``       word slot equal while a capture runs or       k-induction, depth 3
+                               closes, all other registers equal
+19  ``mrl_fft``, L = 3, 4 bits none                                          ABC ``scorr``, then
+                                                                             ``pdr``
+=== ========================== ============================================= ========================
+
+The FFT proof runs at L = 3, the smallest size of the unit, with 4-bit data. Its rules file holds
+the input rules of the port as assumptions, except the range rule, and compares ``o_re`` and
+``o_im`` from the first output point after reset on. Before that point the outputs carry the flush
+points that entered ahead of the first transform, whose direction tag is the mutated reset value,
+and the specification defines no value for them. ``o_valid``, ``o_first`` and ``o_index`` are
+compared in every cycle. Both copies start with every flop at zero, so that the data flops without
+a reset match, and ABC merges the registers that stay equal before ``pdr`` proves the outputs.
+
+``make mutants`` reports a survivor with a passing proof as ``SURVIVED, proven equivalent by
+formal.mutant_7`` and does not count it as open. It looks for the result in ``build/formal``, and
+the result must be newer than the mutant table, the proof table and the mutated file. Without such a
+result the row is reported as not proven, so you run ``make formal`` before ``make mutants``, as CI
+does.
+
 Run time
 --------
 
