@@ -350,7 +350,7 @@ def run(build, units, only, jobs, formal):
     for key in survived + errors:
         if key not in open_rows and key not in proven:
             print(f"mutant {key}: listed in the known issues")
-    print(f"mutants: {len(proven)} survivors proven equivalent {proven}")
+    print(f"mutants: {len(proven)} proven equivalent {proven}")
     print(f"{killed + len(proven)} passed, {len(open_rows)} failed")
     return 0 if not open_rows else 1
 
