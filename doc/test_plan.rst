@@ -1200,7 +1200,8 @@ at a time as there are cores, up to four, and the longest rows start first.
 
 A row counts as run only when its bench built and printed results. A build failure, a crash without
 a result, or no result within 900 s of wall time is reported as a row that did not run. The target
-exits non-zero when a row survives or did not run and is not listed in the known issues.
+exits non-zero when a row survives or did not run, unless the row is listed in the known issues or
+a survivor is proved equivalent as described below.
 
 Equivalence proofs
 ------------------
