@@ -1240,6 +1240,10 @@ and the specification defines no value for them. ``o_valid``, ``o_first`` and ``
 compared in every cycle. Both copies start with every flop at zero, so that the data flops without
 a reset match, and ABC merges the registers that stay equal before ``pdr`` proves the outputs.
 
+In a ``make formal`` run of 20 December 2026 on an 8-core machine shared with other jobs (load
+average about 20), the target took 744 s with 14 jobs passed. ``mutant_7`` took 1 s of it and
+``mutant_19`` 131 s.
+
 ``make mutants`` reports a survivor with a passing proof as ``SURVIVED, proven equivalent by
 formal.mutant_7`` and does not count it as open. It looks for the result in ``build/formal``, and
 the result must be newer than the mutant table, the proof table and the mutated file. Without such a
