@@ -1,3 +1,5 @@
+// Snapshot control proof rules
+
   // Match the word slot while a capture runs or closes (states 2 and 3). Every capture start
   // clears the slot, so the reset value is overwritten before the first sample is packed.
   always @(posedge i_clk) begin

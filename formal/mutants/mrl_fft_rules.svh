@@ -1,4 +1,6 @@
-  // Input rules of the FFT port
+// FFT proof rules
+
+  // Track the input rules of the port
   localparam int POINTS_W = $bits(gold_o_index);
 
   logic [POINTS_W-1:0] rule_count_r;
