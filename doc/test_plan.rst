@@ -1246,9 +1246,9 @@ average about 20), the target took 744 s with 14 jobs passed. ``mutant_7`` took 
 
 ``make mutants`` reports a survivor with a passing proof as ``SURVIVED, proven equivalent by
 formal.mutant_7`` and does not count it as open. It looks for the result in ``build/formal``, and
-the result must be newer than the mutant table, the proof table and the mutated file. Without such a
-result the row is reported as not proven, so you run ``make formal`` before ``make mutants``, as CI
-does.
+the result must be newer than the mutant table, the proof table, ``miter.py``, the rules file and
+the mutated file. Without such a result the row is reported as not proven, so you run ``make
+formal`` before ``make mutants``, as CI does.
 
 Run time
 --------

@@ -168,7 +168,8 @@ def equivalence_proof(row, formal):
             lines = [line for line in handle if not line.startswith("#")]
     except OSError:
         return "", ""
-    if row["id"] not in [proof["id"] for proof in csv.DictReader(lines, delimiter="\t")]:
+    proofs = {proof["id"]: proof for proof in csv.DictReader(lines, delimiter="\t")}
+    if row["id"] not in proofs:
         return "", ""
     name = f"formal.mutant_{row['id']}"
     status = os.path.join(formal, f"mutant_{row['id']}", "status")
@@ -179,10 +180,12 @@ def equivalence_proof(row, formal):
     if not result or result[0] != "PASS":
         return "", f"{name} did not pass ({' '.join(result) or 'empty status'})"
 
-    # Count only a proof that ran after the last change of the table and the mutated file
-    inputs = [TABLE, PROOFS, row["file"]]
+    # Count only a proof that ran after the last change of its inputs
+    inputs = [TABLE, PROOFS, row["file"], os.path.join(os.path.dirname(PROOFS), "miter.py")]
+    if proofs[row["id"]].get("rules", "-") != "-":
+        inputs.append(os.path.join(os.path.dirname(PROOFS), proofs[row["id"]]["rules"]))
     if any(os.path.exists(path) and os.path.getmtime(path) > os.path.getmtime(status) for path in inputs):
-        return "", f"{name} is older than {row['file']} or the tables (run make formal again)"
+        return "", f"{name} is older than one of its inputs (run make formal again)"
     return name, ""
 
 
