@@ -95,13 +95,19 @@ Cross-correlation check
 -----------------------
 
 ``mrl_acq_cand`` keeps the candidate list of the PRN being searched in phase 1. Each decided phase 1
-cell gets its own ratio test (a two-stage product), is compared with the listed cells for code phase
-and strength, and the list is rebuilt in one cycle. After the last cell of the PRN, candidates 1 to
-3 are written to one ``mrl_ram_1p`` of 512 x 64 (a 1P 512x64 macro), four words each. Empty places
-are written as zeros, so they never pass the ratio test. Candidate 0 is not stored, because the
-check takes it from the entry. The floor of a cell is summed in ``mrl_acq_power`` over the final
-sums of its last block, and ``mrl_acq_decide`` keeps the floor of every entry's kept cell in 32
-registers of 32 bits.
+cell gets its own ratio test, a shift-and-add product of the second peak and ``detect_ratio`` over
+eight cycles. It is then compared with the listed cells for code phase and strength, one candidate
+a cycle through one exact compare. The near candidates are deleted one a cycle, and the cell is
+inserted behind every candidate at least as strong. The list in flops holds only the order keys of
+each candidate (peak, exponent and code phase) and the slot that holds the whole candidate in one
+``mrl_ram_1p`` of 512 x 64 (a 1P 512x64 macro), four words each. A kept cell is written into a free
+slot straight from the outputs of the power stage, which hold until the next cell, and an assertion
+checks that they do. After the last cell of the PRN, word 0 of every slot behind the last candidate
+is cleared, so it never passes the ratio test, and the slots of ranks 1 to 3 go into a table of
+32 × 6 bits, through which the check reads a candidate by rank. Candidate 0 is never read, because
+the check takes it from the entry. The floor of a cell is summed in ``mrl_acq_power`` over the
+final sums of its last block, and ``mrl_acq_decide`` keeps the floor of every entry's kept cell in
+32 registers of 32 bits.
 
 The check is a separate sequencer, ``mrl_acq_xcorr``, that takes over the job port and the table
 ports while ``mrl_acq_ctrl`` waits in its check state. It runs these steps.
@@ -112,9 +118,9 @@ ports while ``mrl_acq_ctrl`` waits in its check state. It runs these steps.
    candidate is checked. When none is, no cell runs.
 3. The code spectrum and scale cell of q1, then of q2, are issued.
 4. The walk visits every PRN with examined candidates in increasing order. For each candidate it
-   reads words 0 and 1, applies the guard test against q1 and q2 as they stand, computes the
-   replica frequency with two two-stage products (line number and line frequency) and issues a leak
-   cell. The code job of the PRN goes ahead of its first leak cell.
+   reads words 0 and 1 straight into its registers, applies the guard test against q1 and q2 as
+   they stand, computes the replica frequency and issues a leak cell. The code job of the PRN goes
+   ahead of its first leak cell.
 5. After a drain of 32 idle cycles, a last scan sets ``refined`` where phase 2 finished and the
    entry did not move.
 
@@ -123,14 +129,23 @@ A leak cell carries the strong PRN's code phase (``seek``) and the candidate's c
 the start, so the feeder can hold a leak cell for up to 128 cycles. The power stage keeps the
 largest of the three final sums around ``probe``.
 
-Every leak cell enters an eight-entry queue with the candidate's peak, exponent and floor, and a
-marker follows the last cell of each PRN. ``mrl_acq_leak`` decides a leak cell in 8 cycles. It
-normalizes the five powers to 16-bit mantissas, forms three mantissa products and two margin
-products in two-stage multipliers, and aligns the three terms in 136 bits before the add and the
-compare, because the largest exponent sum is 94. A marker decides its PRN. The first examined candidate that is not a leak either leaves the
-entry as it is, or moves it (four RAM words are read), or clears ``detected``. A move of q2 changes
-the entry that later PRNs are checked against, so the walk holds every PRN after q2 until the marker
-of q2 has been decided.
+The two constants of the replica frequency are sums of powers of two (16,368 = 2^14 − 2^4 and
+262,395 = 2^18 + 2^8 − 2^2 − 1), so the line number and the line frequency are formed with shifts
+and adds over four register stages. Two exact compares, one for each strong PRN, serve the search
+for q1 and q2, the guard scan and the walk. Each shifts only the power with the larger exponent.
+
+Every leak cell enters a six-entry queue with the candidate's peak, exponent and floor, and a marker
+follows the last cell of each PRN. ``mrl_acq_leak`` decides a leak cell 211 cycles after its start,
+well inside the 2,048 cycles between two cells. It normalizes each power to a 16-bit mantissa as a
+product needs it, forms the three mantissa products and the two margin products by shift and add in
+one 40-bit adder, and then subtracts the left side from the sum of the two right-side terms one bit
+a cycle, least significant bit first, over 136 bits, because the largest exponent sum is 94. It
+reads its inputs while it works, so they must hold until it is done, and an assertion in
+``mrl_acq_xcorr`` checks that no new leak cell arrives before then. A marker decides its PRN. The
+first examined candidate that is not a leak either leaves the entry as it is, or moves it (four RAM
+words are read, and each is laid over the entry's fields as it arrives), or clears ``detected``. A
+move of q2 changes the entry that later PRNs are checked against, so the walk holds every PRN after
+q2 until the marker of q2 has been decided.
 
 Result table
 ------------

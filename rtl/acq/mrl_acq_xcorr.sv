@@ -44,10 +44,10 @@ module mrl_acq_xcorr
 );
 
   localparam int SCALE_W = 7;
-  localparam int COMPARE_W = 128;
   localparam int DRAIN_CYCLES = 32;
   localparam int LINE_CYCLES = 7;
-  localparam int QUEUE_DEPTH = 8;
+  localparam int LINE_TOP_W = 17;
+  localparam int QUEUE_DEPTH = 6;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int WORD_W = 64;
   localparam int WORD_INDEX_W = $clog2(CANDIDATE_WORDS);
@@ -95,135 +95,156 @@ module mrl_acq_xcorr
     logic [POWER_W-1:0]     floor_level;
   } pending_t;
 
-  state_e                                      state_r;
-  decide_e                                     decide_r;
-  logic           [                 PRN_W-1:0] prn_r;
-  logic           [           CANDIDATE_W-1:0] candidate_r;
-  logic           [          WORD_INDEX_W-1:0] word_r;
-  logic           [          WORD_INDEX_W-1:0] read_word_r;
-  logic                                        slot_r;
-  logic           [                       3:0] count_r;
-  logic                                        peek_stable;
-  logic           [                 PRN_W-1:0] peek_named_r;
-  logic                                        scan_take;
-  logic                                        last_prn;
+  state_e                            state_r;
+  decide_e                           decide_r;
+  logic           [       PRN_W-1:0] prn_r;
+  logic           [ CANDIDATE_W-1:0] candidate_r;
+  logic           [WORD_INDEX_W-1:0] word_r;
+  logic           [WORD_INDEX_W-1:0] read_word_r;
+  logic                              slot_r;
+  logic           [             3:0] count_r;
+  logic                              peek_stable;
+  logic           [       PRN_W-1:0] peek_named_r;
+  logic                              scan_take;
+  logic                              last_prn;
 
   // Strong PRNs and their scale cells
-  logic           [                       1:0] strong_valid_r;
-  logic           [                 PRN_W-1:0] strong_prn_r       [          2];
-  logic           [               POWER_W-1:0] strong_peak_r      [          2];
-  logic           [            EXPONENT_W-1:0] strong_exponent_r  [          2];
-  logic           [           ACQ_INDEX_W-1:0] strong_phase_r     [          2];
-  logic signed    [                FREQ_W-1:0] strong_freq_r      [          2];
-  logic           [               POWER_W-1:0] scale_peak_r       [          2];
-  logic           [            EXPONENT_W-1:0] scale_exponent_r   [          2];
-  logic                                        stronger_0;
-  logic                                        stronger_1;
-  logic                                        scale_code_r;
+  logic           [             1:0] strong_valid_r;
+  logic           [       PRN_W-1:0] strong_prn_r       [          2];
+  logic           [     POWER_W-1:0] strong_peak_r      [          2];
+  logic           [  EXPONENT_W-1:0] strong_exponent_r  [          2];
+  logic           [ ACQ_INDEX_W-1:0] strong_phase_r     [          2];
+  logic signed    [      FREQ_W-1:0] strong_freq_r      [          2];
+  logic           [     POWER_W-1:0] scale_peak_r       [          2];
+  logic           [  EXPONENT_W-1:0] scale_exponent_r   [          2];
+  logic                              stronger_0;
+  logic                              stronger_1;
+  logic           [     POWER_W-1:0] compare_peak;
+  logic           [     SCALE_W-1:0] compare_exponent;
+  logic           [             1:0] strong_order       [          2];
+  logic           [             1:0] checks;
+  logic                              scale_code_r;
 
   // Examined candidates per PRN, from the guard scan
-  logic           [             PRN_COUNT-1:0] examined_r;
-  logic           [           CANDIDATE_W-1:0] last_r             [  PRN_COUNT];
-  logic                                        any_checked_r;
-  logic           [            CANDIDATES-1:0] guard_hits_r;
-  logic           [            CANDIDATES-1:0] guard_hits;
-  logic                                        guard_checked;
-  logic                                        guard_passed_r;
+  logic           [   PRN_COUNT-1:0] examined_r;
+  logic           [ CANDIDATE_W-1:0] last_r             [  PRN_COUNT];
+  logic                              any_checked_r;
+  logic           [  CANDIDATES-1:0] guard_hits_r;
+  logic           [  CANDIDATES-1:0] guard_hits;
+  logic                              guard_checked;
+  logic                              guard_passed_r;
 
-  // Walk over the examined candidates of one PRN
-  // The walk and the guard scan read only some fields of a candidate
+  // Walk over the examined candidates of one PRN, with words 0 and 1 of a candidate laid over
+  // its fields, because the walk and the guard scan read only some of them
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [CANDIDATE_WORDS*WORD_W-1:0] line_r;
-  acq_candidate_t                              line_cand;
-  acq_candidate_t                              read_cand;
+  acq_candidate_t                    word_0_cand;
+  acq_candidate_t                    word_1_cand;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        walk_read;
-  logic                                        guard_read;
-  logic                                        read_pipe_r;
-  logic           [                       1:0] checked_r;
-  logic                                        code_issued_r;
-  logic                                        prn_issued_r;
-  logic           [               POWER_W-1:0] cand_peak_r;
-  logic           [            EXPONENT_W-1:0] cand_exponent_r;
-  logic           [               POWER_W-1:0] cand_floor_r;
-  logic           [           ACQ_INDEX_W-1:0] cand_index_r;
-  logic signed    [                FREQ_W-1:0] cand_freq_r;
-  logic                                        next_found;
-  logic           [                 PRN_W-1:0] next_prn;
-  logic                                        q2_pending_r;
-  logic                                        marker_due_r;
-  logic                                        job_fire;
-  logic                                        leak_fire;
+  logic                              walk_read;
+  logic                              guard_read;
+  logic                              read_pipe_r;
+  logic           [             1:0] checked_r;
+  logic                              code_issued_r;
+  logic                              prn_issued_r;
+  logic           [     POWER_W-1:0] cand_peak_r;
+  logic           [  EXPONENT_W-1:0] cand_exponent_r;
+  logic           [     POWER_W-1:0] cand_floor_r;
+  logic           [ ACQ_INDEX_W-1:0] cand_index_r;
+  logic signed    [      FREQ_W-1:0] cand_freq_r;
+  logic                              next_found;
+  logic           [       PRN_W-1:0] next_prn;
+  logic                              q2_pending_r;
+  logic                              marker_due_r;
+  logic                              job_fire;
+  logic                              leak_fire;
 
   // Replica frequency toward the nearest line
-  logic signed    [                FREQ_W-1:0] difference_r;
-  logic signed    [               FREQ_W+15:0] line_product;
-  logic signed    [                      15:0] line_number;
-  logic signed    [                      35:0] line_frequency;
-  logic signed    [                FREQ_W+7:0] line_error;
-  logic signed    [                FREQ_W+7:0] uncertainty;
-  logic signed    [                FREQ_W-1:0] replica_freq_r;
+  logic signed    [      FREQ_W-1:0] difference_r;
+  logic signed    [     FREQ_W+15:0] line_product;
+  logic signed    [  LINE_TOP_W-1:0] line_top_r;
+  logic signed    [            15:0] line_number_r;
+  logic signed    [            35:0] line_high_r;
+  logic signed    [            35:0] line_low_r;
+  logic signed    [            35:0] line_frequency;
+  logic signed    [      FREQ_W+7:0] line_error;
+  logic signed    [      FREQ_W+7:0] uncertainty;
 
   // Pending leak cells
-  pending_t                                    queue_r            [QUEUE_DEPTH];
-  logic           [               QUEUE_W-1:0] queue_write_r;
-  logic           [               QUEUE_W-1:0] queue_read_r;
-  logic           [                 QUEUE_W:0] queue_count_r;
-  logic                                        queue_push;
-  logic                                        queue_pop;
-  logic                                        marker_push;
-  pending_t                                    queue_in;
-  pending_t                                    head;
-  logic                                        queue_full;
+  pending_t                          queue_r            [QUEUE_DEPTH];
+  logic           [     QUEUE_W-1:0] queue_write_r;
+  logic           [     QUEUE_W-1:0] queue_read_r;
+  logic           [       QUEUE_W:0] queue_count_r;
+  logic                              queue_push;
+  logic                              queue_pop;
+  logic                              marker_push;
+  pending_t                          queue_in;
+  pending_t                          head;
+  logic                              queue_full;
 
   // Leak decision
-  logic                                        cell_pending_r;
-  logic           [               POWER_W-1:0] level_r;
-  logic           [            EXPONENT_W-1:0] leak_exponent_r;
-  logic           [            CANDIDATES-1:0] leak_r;
-  logic           [             PRN_COUNT-1:0] moved_r;
-  logic                                        leak_done;
-  logic                                        leak_found;
-  logic                                        decide_slot;
-  logic           [                       2:0] chosen;
-  logic                                        moved;
-  logic                                        decide_peek;
-  logic                                        decide_read;
-  logic                                        decide_take;
-  logic           [          WORD_INDEX_W-1:0] decide_word_r;
-  logic           [          WORD_INDEX_W-1:0] decide_read_word_r;
-  logic                                        decide_pipe_r;
-  // A move takes every field of the candidate but its floor
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic           [CANDIDATE_WORDS*WORD_W-1:0] decide_line_r;
-  acq_candidate_t                              moved_cand;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        drained;
-  logic           [                       5:0] drain_count_r;
+  logic                              cell_pending_r;
+  logic           [     POWER_W-1:0] level_r;
+  logic           [  EXPONENT_W-1:0] leak_exponent_r;
+  logic           [  CANDIDATES-1:0] leak_r;
+  logic           [   PRN_COUNT-1:0] moved_r;
+  logic                              leak_done;
+  logic                              leak_found;
+  logic                              decide_slot;
+  logic           [             2:0] chosen;
+  logic                              moved;
+  logic                              decide_peek;
+  logic                              decide_read;
+  logic                              decide_take;
+  logic           [WORD_INDEX_W-1:0] decide_word_r;
+  logic           [WORD_INDEX_W-1:0] decide_read_word_r;
+  logic                              decide_pipe_r;
+  logic                              moved_passed_r;
+  logic                              drained;
+  logic           [             5:0] drain_count_r;
 
-  // Compare two powers on a common exponent
-  function automatic logic stronger(logic [POWER_W-1:0] a, logic [SCALE_W-1:0] a_exponent,
-                                    logic [POWER_W-1:0] b, logic [SCALE_W-1:0] b_exponent);
-    logic [COMPARE_W-1:0] wide_a;
-    logic [COMPARE_W-1:0] wide_b;
-    wide_a = COMPARE_W'(a);
-    wide_b = COMPARE_W'(b);
-    if (a_exponent >= b_exponent) begin
-      wide_a = wide_a << (a_exponent - b_exponent);
+  // Order two powers a 2^ae and b 2^be exactly, as {greater, less}
+  function automatic logic [1:0] order(logic [POWER_W-1:0] a, logic [SCALE_W-1:0] a_exponent,
+                                       logic [POWER_W-1:0] b, logic [SCALE_W-1:0] b_exponent);
+    logic                 swap;
+    logic [  SCALE_W-1:0] distance;
+    logic [  POWER_W-1:0] high;
+    logic [  POWER_W-1:0] low;
+    logic [2*POWER_W-1:0] shifted;
+    logic                 high_greater;
+    logic                 high_less;
+    swap = b_exponent > a_exponent;
+    distance = swap ? b_exponent - a_exponent : a_exponent - b_exponent;
+    high = swap ? b : a;
+    low = swap ? a : b;
+    shifted = (2 * POWER_W)'(high) << distance[$clog2(POWER_W)-1:0];
+    if (distance >= SCALE_W'(POWER_W)) begin
+      high_greater = high != '0;
+      high_less = high == '0 && low != '0;
     end else begin
-      wide_b = wide_b << (b_exponent - a_exponent);
+      high_greater = shifted > (2 * POWER_W)'(low);
+      high_less = shifted < (2 * POWER_W)'(low);
     end
-    return wide_a > wide_b;
+    return swap ? {high_less, high_greater} : {high_greater, high_less};
   endfunction
 
-
-  // Guard test of a candidate against one strong PRN as it stands
-  function automatic logic checked_by(
-      logic valid, logic [PRN_W-1:0] strong_prn, logic [POWER_W-1:0] strong_peak,
-      logic [EXPONENT_W-1:0] strong_exponent, logic [PRN_W-1:0] prn, logic [POWER_W-1:0] peak,
-      logic [EXPONENT_W-1:0] exponent, logic [GUARD_W-1:0] guard);
-    return valid && strong_prn != prn && stronger(strong_peak, SCALE_W'(strong_exponent), peak,
-                                                  SCALE_W'(exponent) + SCALE_W'(guard));
+  // Overlay one candidate word on the fields of an entry
+  function automatic acq_result_t take_word(acq_result_t entry, logic [WORD_W-1:0] data, int word);
+    // A move keeps the entry's own floor and takes the ratio flag elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    acq_candidate_t piece;
+    acq_candidate_t mask;
+    /* verilator lint_on UNUSEDSIGNAL */
+    piece = acq_candidate_t'((CANDIDATE_WORDS * WORD_W)'(data) << (word * WORD_W));
+    mask = acq_candidate_t'((CANDIDATE_WORDS * WORD_W)'({WORD_W{1'b1}}) << (word * WORD_W));
+    entry.code_phase = entry.code_phase & ~mask.index | piece.index;
+    entry.frequency = entry.frequency & ~mask.frequency | piece.frequency;
+    entry.bin = entry.bin & ~mask.bin | piece.bin;
+    entry.peak = entry.peak & ~mask.peak | piece.peak;
+    entry.second_peak = entry.second_peak & ~mask.second | piece.second;
+    entry.peak_before = entry.peak_before & ~mask.peak_before | piece.peak_before;
+    entry.peak_after = entry.peak_after & ~mask.peak_after | piece.peak_after;
+    entry.exponent = entry.exponent & ~mask.exponent | piece.exponent;
+    return entry;
   endfunction
 
   // Name one PRN at a time and take the entry once it is shown for that PRN
@@ -239,12 +260,21 @@ module mrl_acq_xcorr
     peek_named_r <= o_peek_prn;
   end
 
-  assign stronger_0 = stronger(
-      i_peek.peak, SCALE_W'(i_peek.exponent), strong_peak_r[0], SCALE_W'(strong_exponent_r[0])
+  // Two shared compares against the strong PRNs, with the peeked entry while the strongest are
+  // found and with the candidate raised by the guard afterwards
+  assign compare_peak = state_r == X_STRONGEST ? i_peek.peak : cand_peak_r;
+  assign compare_exponent = state_r == X_STRONGEST ? SCALE_W'(i_peek.exponent)
+      : SCALE_W'(cand_exponent_r) + SCALE_W'(i_guard_steps);
+  assign strong_order[0] = order(
+      strong_peak_r[0], SCALE_W'(strong_exponent_r[0]), compare_peak, compare_exponent
   );
-  assign stronger_1 = stronger(
-      i_peek.peak, SCALE_W'(i_peek.exponent), strong_peak_r[1], SCALE_W'(strong_exponent_r[1])
+  assign strong_order[1] = order(
+      strong_peak_r[1], SCALE_W'(strong_exponent_r[1]), compare_peak, compare_exponent
   );
+  assign stronger_0 = strong_order[0][0];
+  assign stronger_1 = strong_order[1][0];
+  assign checks[0] = strong_valid_r[0] && strong_prn_r[0] != prn_r && strong_order[0][1];
+  assign checks[1] = strong_valid_r[1] && strong_prn_r[1] != prn_r && strong_order[1][1];
 
   // Candidate RAM reads, a decision first and the walk when the decision does not read
   assign decide_read = decide_r == D_READ;
@@ -253,9 +283,8 @@ module mrl_acq_xcorr
   assign o_cand_read = decide_read || walk_read || guard_read;
   assign o_cand_address = decide_read ? {head.prn, chosen[CANDIDATE_W-1:0], decide_word_r}
       : {prn_r, candidate_r, word_r};
-  assign read_cand = acq_candidate_t'((CANDIDATE_WORDS * WORD_W)'(i_cand_data));
-  assign line_cand = acq_candidate_t'(line_r[$bits(acq_candidate_t)-1:0]);
-  assign moved_cand = acq_candidate_t'(decide_line_r[$bits(acq_candidate_t)-1:0]);
+  assign word_0_cand = acq_candidate_t'((CANDIDATE_WORDS * WORD_W)'(i_cand_data));
+  assign word_1_cand = acq_candidate_t'((CANDIDATE_WORDS * WORD_W)'(i_cand_data) << WORD_W);
   assign o_floor_prn = prn_r;
 
   always_ff @(posedge i_clk) begin
@@ -269,9 +298,6 @@ module mrl_acq_xcorr
   always_ff @(posedge i_clk) begin
     if (walk_read) begin
       read_word_r <= word_r;
-    end
-    if (read_pipe_r) begin
-      line_r[read_word_r*WORD_W+:WORD_W] <= i_cand_data;
     end
   end
 
@@ -310,46 +336,40 @@ module mrl_acq_xcorr
       o_job.code = !code_issued_r;
       o_job.replica = code_issued_r;
       o_job.partner = strong_prn_r[slot_r];
-      o_job.frequency = replica_freq_r;
+      o_job.frequency = difference_r;
       o_job.seek = strong_phase_r[slot_r];
       o_job.probe = cand_index_r;
     end
   end
 
-  // Replica frequency, the difference moved toward the nearest line by the uncertainty
-  mrl_acq_mul #(
-      .A_W(FREQ_W),
-      .B_W(16)
-  ) u_line (
-      .i_clk    (i_clk),
-      .i_a      (difference_r),
-      .i_b      (16'(LINE_RECIPROCAL)),
-      .o_product(line_product)
-  );
+  // Replica frequency, the difference moved toward the nearest line by the uncertainty. Both
+  // constants are sums of powers of two (16,368 = 2^14 - 2^4, 262,395 = 2^18 + 2^8 - 2^2 - 1).
+  if (LINE_RECIPROCAL != 16_368 || LINE_STEP != 32'd262_395) begin : g_line_constants
+    $error("mrl_acq_xcorr: the line constants changed, so the shift and add terms must change");
+  end
 
-  assign line_number = 16'((line_product + (FREQ_W + 16)'(64'd1 << 31)) >>> 32);
+  // Round the line number from the bits above 2^31 of the product
+  assign line_product = ((FREQ_W + 16)'(difference_r) <<< 14) - ((FREQ_W + 16)'(difference_r) <<< 4);
 
-  mrl_acq_mul #(
-      .A_W(16),
-      .B_W(20)
-  ) u_line_frequency (
-      .i_clk    (i_clk),
-      .i_a      (line_number),
-      .i_b      (20'(LINE_STEP)),
-      .o_product(line_frequency)
-  );
+  always_ff @(posedge i_clk) begin
+    line_top_r <= LINE_TOP_W'(line_product >>> 31);
+    line_number_r <= 16'((LINE_TOP_W + 1)'(line_top_r) + (LINE_TOP_W + 1)'(1) >>> 1);
+    line_high_r <= (36'(line_number_r) <<< 18) + (36'(line_number_r) <<< 8);
+    line_low_r <= (36'(line_number_r) <<< 2) + 36'(line_number_r);
+    line_frequency <= line_high_r - line_low_r;
+  end
 
   assign line_error  = (FREQ_W + 8)'(difference_r) - (FREQ_W + 8)'(line_frequency);
   assign uncertainty = (FREQ_W + 8)'(i_uncertainty);
 
+  // Take the difference, then replace it by the replica frequency that the leak cell carries
   always_ff @(posedge i_clk) begin
     if (state_r == X_PLAN) begin
       difference_r <= cand_freq_r - strong_freq_r[slot_r];
     end
     if (state_r == X_LINE && count_r == 4'(LINE_CYCLES)) begin
-      replica_freq_r <= line_error > uncertainty ? difference_r - $signed(i_uncertainty) :
-          line_error < -uncertainty ? difference_r + $signed(i_uncertainty) :
-          FREQ_W'(line_frequency);
+      difference_r <= line_error > uncertainty ? difference_r - $signed(i_uncertainty) : line_error
+          < -uncertainty ? difference_r + $signed(i_uncertainty) : FREQ_W'(line_frequency);
     end
   end
 
@@ -580,10 +600,10 @@ module mrl_acq_xcorr
       end
     end else if (decide_r == D_WRITE && moved && strong_valid_r[1]
                  && head.prn == strong_prn_r[1]) begin
-      strong_peak_r[1] <= moved_cand.peak;
-      strong_exponent_r[1] <= moved_cand.exponent;
-      strong_phase_r[1] <= moved_cand.index;
-      strong_freq_r[1] <= moved_cand.frequency;
+      strong_peak_r[1] <= o_write_entry.peak;
+      strong_exponent_r[1] <= o_write_entry.exponent;
+      strong_phase_r[1] <= o_write_entry.code_phase;
+      strong_freq_r[1] <= o_write_entry.frequency;
     end
   end
 
@@ -594,64 +614,30 @@ module mrl_acq_xcorr
       cand_exponent_r <= i_peek.exponent;
       guard_passed_r <= i_peek.detected;
     end else if (state_r == X_GUARD_WAIT) begin
-      cand_peak_r <= read_cand.peak;
-      cand_exponent_r <= read_cand.exponent;
-      guard_passed_r <= read_cand.passed;
+      cand_peak_r <= word_0_cand.peak;
+      cand_exponent_r <= word_0_cand.exponent;
+      guard_passed_r <= word_0_cand.passed;
     end else if (state_r == X_ENTRY && scan_take) begin
       cand_peak_r <= i_peek.peak;
       cand_exponent_r <= i_peek.exponent;
       cand_floor_r <= i_entry_floor;
       cand_index_r <= i_peek.code_phase;
       cand_freq_r <= i_peek.frequency;
-    end else if (state_r == X_LOAD) begin
-      cand_peak_r <= line_cand.peak;
-      cand_exponent_r <= line_cand.exponent;
-      cand_floor_r <= line_cand.floor_level;
-      cand_index_r <= line_cand.index;
-      cand_freq_r <= line_cand.frequency;
+    end else if (read_pipe_r && read_word_r == '0) begin
+      // The floor straddles words 0 and 1, and each overlay holds zeros outside its word
+      cand_peak_r <= word_0_cand.peak;
+      cand_exponent_r <= word_0_cand.exponent;
+      cand_floor_r <= word_0_cand.floor_level;
+      cand_index_r <= word_0_cand.index;
+    end else if (read_pipe_r) begin
+      cand_floor_r <= cand_floor_r | word_1_cand.floor_level;
+      cand_freq_r  <= word_1_cand.frequency;
     end else if (state_r == X_CHECK) begin
-      checked_r[0] <= checked_by(
-          strong_valid_r[0],
-          strong_prn_r[0],
-          strong_peak_r[0],
-          strong_exponent_r[0],
-          prn_r,
-          cand_peak_r,
-          cand_exponent_r,
-          i_guard_steps
-      );
-      checked_r[1] <= checked_by(
-          strong_valid_r[1],
-          strong_prn_r[1],
-          strong_peak_r[1],
-          strong_exponent_r[1],
-          prn_r,
-          cand_peak_r,
-          cand_exponent_r,
-          i_guard_steps
-      );
+      checked_r <= checks;
     end
   end
 
-  assign guard_checked = checked_by(
-      strong_valid_r[0],
-      strong_prn_r[0],
-      strong_peak_r[0],
-      strong_exponent_r[0],
-      prn_r,
-      cand_peak_r,
-      cand_exponent_r,
-      i_guard_steps
-  ) || checked_by(
-      strong_valid_r[1],
-      strong_prn_r[1],
-      strong_peak_r[1],
-      strong_exponent_r[1],
-      prn_r,
-      cand_peak_r,
-      cand_exponent_r,
-      i_guard_steps
-  );
+  assign guard_checked = checks != '0;
 
   always_comb begin
     guard_hits = guard_hits_r;
@@ -717,8 +703,13 @@ module mrl_acq_xcorr
       queue_read_r  <= '0;
       queue_count_r <= '0;
     end else begin
-      queue_write_r <= queue_write_r + QUEUE_W'(queue_push);
-      queue_read_r  <= queue_read_r + QUEUE_W'(queue_pop);
+      if (queue_push) begin
+        queue_write_r <= queue_write_r == QUEUE_W'(QUEUE_DEPTH - 1) ? '0
+            : queue_write_r + QUEUE_W'(1);
+      end
+      if (queue_pop) begin
+        queue_read_r <= queue_read_r == QUEUE_W'(QUEUE_DEPTH - 1) ? '0 : queue_read_r + QUEUE_W'(1);
+      end
       queue_count_r <= queue_count_r + (QUEUE_W + 1)'(queue_push) - (QUEUE_W + 1)'(queue_pop);
     end
   end
@@ -788,7 +779,7 @@ module mrl_acq_xcorr
     end
   end
 
-  assign moved = chosen != 3'd4 && moved_cand.passed;
+  assign moved = chosen != 3'd4 && moved_passed_r;
   assign queue_pop = decide_r == D_COMPARE && leak_done || decide_r == D_WRITE
       || decide_r == D_IDLE && queue_count_r != '0 && head.marker && chosen == 3'd0;
 
@@ -853,8 +844,8 @@ module mrl_acq_xcorr
 
   always_ff @(posedge i_clk) begin
     decide_read_word_r <= decide_word_r;
-    if (decide_pipe_r) begin
-      decide_line_r[decide_read_word_r*WORD_W+:WORD_W] <= i_cand_data;
+    if (decide_pipe_r && decide_read_word_r == '0) begin
+      moved_passed_r <= word_0_cand.passed;
     end
   end
 
@@ -889,9 +880,17 @@ module mrl_acq_xcorr
     end
   end
 
+  // Words of a moved candidate go straight into the entry, and only when the candidate passed
   always_ff @(posedge i_clk) begin
     if (decide_take) begin
       o_write_entry <= i_peek;
+    end else if (decide_pipe_r && (decide_read_word_r == '0 ? word_0_cand.passed : moved_passed_r))
+        begin
+      for (int word = 0; word < CANDIDATE_WORDS; word++) begin
+        if (decide_read_word_r == WORD_INDEX_W'(word)) begin
+          o_write_entry <= take_word(o_write_entry, i_cand_data, word);
+        end
+      end
     end else if (state_r == X_SWEEP && scan_take) begin
       o_write_prn <= prn_r;
       o_write_entry <= i_peek;
@@ -900,16 +899,6 @@ module mrl_acq_xcorr
       o_write_prn <= head.prn;
       o_write_entry.xcorr <= 1'b1;
       o_write_entry.detected <= moved;
-      if (moved) begin
-        o_write_entry.code_phase <= moved_cand.index;
-        o_write_entry.frequency <= moved_cand.frequency;
-        o_write_entry.bin <= moved_cand.bin;
-        o_write_entry.peak <= moved_cand.peak;
-        o_write_entry.second_peak <= moved_cand.second;
-        o_write_entry.peak_before <= moved_cand.peak_before;
-        o_write_entry.peak_after <= moved_cand.peak_after;
-        o_write_entry.exponent <= moved_cand.exponent;
-      end
     end
   end
 
@@ -931,6 +920,10 @@ module mrl_acq_xcorr
   a_cell_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cell_pending_r && decide_r == D_IDLE |-> queue_count_r != '0 && !head.marker);
+
+  a_level_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cell_valid && !i_cell_tag.scale |-> !(decide_r inside {D_START, D_COMPARE}));
 
   a_decision_reads_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_read |-> !guard_read);
