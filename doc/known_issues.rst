@@ -24,10 +24,16 @@ Failing tests
        level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed gives 94
        (RMS error 9.5 Hz).
    * - ``acq.strong_with_weak_1ms``
-     - Fails in the model too. The satellite on PRN 13 at 42 dB-Hz, 20 dB below PRN 2, is not
-       detected, because at T = 1 ms the leak of PRN 2 on its own line reaches the weak satellite's
-       cell (370 Hz away) and raises that cell's second peak, so no candidate of PRN 13 passes the
-       ratio test and the check never examines it. The RTL matches the model in every entry.
+     - Fails in the model too, after a second attempt. At T = 1 ms the leak of PRN 2 (62 dB-Hz) is
+       as strong as the satellite on PRN 13 (42 dB-Hz), so no change of the ratio test reaches it.
+       In its own cell (−250 Hz) the satellite's sum is 5.2 floors at code phase 1,857, under the
+       cell's peak of 6.0 floors at code phase 1,647, which is the leak. The satellite is therefore
+       the peak of no cell and is in no candidate. The four candidates of PRN 13 are leaks of 5.9 to
+       8.0 floors in other cells. As a candidate it would still be judged a leak, because with
+       M = 128 the check demotes every peak under 8 times its floor plus 8 times the predicted leak
+       (0.35 floors at its code phase), which is 10.8 floors here. These figures come from a
+       temporary trace of the reference model on this test at seed 1, which is not kept in the
+       bench. The RTL matches the model in every entry (``make test-acq``).
 
 Mutants
 -------
@@ -226,12 +232,12 @@ Weaknesses and untested paths
        different captures (up to about 1.6 samples of code drift over 0.3 s at the largest code
        Doppler, beyond the one sample that the check covers).
    * - Area of the cross-correlation check
-     - ``make synth-acq`` gives 311,231 cells, 25,377 flops and 7.47 mm² for ``mrl_acq`` with the
-       check, against 261,835 cells, 19,831 flops and 6.56 mm² with the earlier check (Synthesis and
-       timing, section on the acquisition engine alone). Setup is met at the slow corner after
-       buffering (worst slack 2.974 ns), and hold at the macro inputs fails before clock tree
-       synthesis as before. Placed timing does not exist. No part of the check has been reduced for
-       area yet.
+     - Reduced, second attempt. ``make synth-acq`` gives 18,990 cells and 2,190 flops for
+       ``mrl_acq_xcorr``, ``mrl_acq_cand`` and ``mrl_acq_leak`` together, against 34,746 cells and
+       3,600 flops in the last full ``make synth`` (Synthesis and timing, section on one unit
+       alone). The whole design has not been synthesized again since, so the cut of about 15,800
+       cells is not yet measured against the 520,000-cell target. Hold at the macro inputs fails
+       before clock tree synthesis as before.
    * - Abort during the cross-correlation check
      - PRNs decided before the abort keep their new entries, and no entry is marked refined. No test
        aborts a search in this step.
@@ -244,9 +250,11 @@ Weaknesses and untested paths
        ``acq.strong_with_weak`` it is the fourth candidate, behind the leaks on the three lines of the
        grid.
    * - Cross-correlation check at T = 1 ms
-     - A leak reaches cells up to about 1 kHz from its line and raises the second peak of a weak
-       satellite's cell, so the weak satellite can fail the ratio test before the check sees it
-       (``acq.strong_with_weak_1ms``).
+     - A leak reaches cells up to about 1 kHz from its line. Next to a satellite 20 dB stronger, a
+       weak satellite at 42 dB-Hz can lie under the leak's peak in its own cell, where no candidate
+       keeps it, and the margin of 128 that N = 1 needs also covers it at N = 10
+       (``acq.strong_with_weak_1ms``). Reporting it would need candidates beyond the peak of each
+       cell and a margin for the leak term apart from the floor term.
    * - Cross-correlation margin
      - With N = 1 the margin must be at least 128, since a noise maximum reaches about 8 floors. The
        check then also demotes a real satellite whose peak is under 8 floors next to a strong one.

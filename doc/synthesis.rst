@@ -471,6 +471,39 @@ has been registered since, and no endpoint of ``mrl_acq`` is now under 1.222 ns 
 The worst endpoint is ``u_feed/pending_tag_r``. Hold at the macro inputs fails by up to 0.728 ns
 before clock tree synthesis in both runs, as in the full design.
 
+The cross-correlation check was then reduced for area. Its three wide multipliers became one
+shift-and-add product in ``mrl_acq_leak``, which compares one bit a cycle, the six wide compares of
+``mrl_acq_xcorr`` became two shared ones, and ``mrl_acq_cand`` keeps only the order keys of its
+candidates in flops, with each whole candidate in its SRAM slot. The table compares the modules of
+the check in the last full ``make synth`` of the design with a run of ``make synth-acq`` on
+20 December 2026 after the change, on 8 cores shared with other jobs. Every result entry of
+``make test-acq`` still matches the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Module
+     - Before, cells (flops)
+     - After, cells (flops)
+   * - ``mrl_acq_xcorr``
+     - 13,193 (1,840)
+     - 11,151 (1,471)
+   * - ``mrl_acq_cand``
+     - 13,487 (1,106)
+     - 4,530 (509)
+   * - ``mrl_acq_leak``
+     - 8,066 (654)
+     - 3,309 (210)
+   * - The three together
+     - 34,746 (3,600)
+     - 18,990 (2,190)
+
+The same run gives 214,218 cells and 22,265 flops for the whole of ``mrl_acq`` and a worst setup
+slack of 2.978 ns as mapped. After buffering the worst setup slack is 2.973 ns, and no setup
+endpoint fails. Hold at the macro inputs fails by up to 0.728 ns before clock tree synthesis, as
+before.
+
 Flop arrays
 -----------
 

@@ -329,9 +329,10 @@ Limits
   recognized.
 * A weak candidate that is reached after leaks has its own ratio test at ``detect_ratio``, so each
   leak that is skipped gives noise one more chance to pass.
-* At short coherent times a leak reaches cells up to about 1/T from its line. There it raises the
-  second peak of a weak satellite's cell, which can then fail the ratio test and is never examined.
-  At T = 1 ms this hides a satellite at 42 dB-Hz 20 dB below a strong one.
+* At short coherent times a leak reaches cells up to about 1/T from its line, at about the level of
+  a satellite 20 dB below the strong one. At T = 1 ms and N = 10 such a satellite at 42 dB-Hz can
+  lie under the leak's peak in its own cell, so it is kept in no candidate, and its sum of about
+  5 floors is under the M/16 = 8 floors that M = 128 demands. The check does not report it.
 * In a long search every cell of phase 1 has its own captures, and the strong PRN's code phase is
   taken from its new measurement, so the lag between the two is not exact (up to about 1.6 samples
   of code drift over 0.3 s at the largest code Doppler).
