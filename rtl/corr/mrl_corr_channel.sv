@@ -70,6 +70,7 @@ module mrl_corr_channel
   ch_cmd_t                    incoming;
   logic                       cmd_accept;
   logic                       cmd_apply;
+  sample_index_t              start_index_r;
   logic                       apply_idle;
   logic                       apply_late;
   logic                       loop_hit;
@@ -122,6 +123,15 @@ module mrl_corr_channel
     end
   end
 
+  // Keep the start index apart from the slot
+  // An armed channel compares it at every frame start while later commands pass through the slot,
+  // so only a command that finds the channel idle when it applies may replace it.
+  always_ff @(posedge i_clk) begin
+    if (cmd_accept && state_cmd.mode == MODE_IDLE) begin
+      start_index_r <= incoming.start_index;
+    end
+  end
+
   assign o_cmd_busy = cmd_valid_r;
 
   // Apply the slot at the frame start
@@ -129,7 +139,7 @@ module mrl_corr_channel
   assign apply_idle = cmd_apply && cmd_r.op == CMD_IDLE;
   assign apply_late = cmd_apply && cmd_r.op == CMD_START && state_r.mode == MODE_IDLE
                       && (cmd_r.mode == MODE_ACQUIRE || cmd_r.mode == MODE_TRACK)
-                      && cmd_r.start_index < i_frame_index;
+                      && start_index_r < i_frame_index;
 
   always_comb begin
     state_cmd = state_r;
@@ -150,7 +160,6 @@ module mrl_corr_channel
             state_cmd.armed           = 1'b1;
             state_cmd.running         = 1'b0;
             state_cmd.fresh           = 1'b1;
-            state_cmd.start_index     = cmd_r.start_index;
             state_cmd.chip            = '0;
             state_cmd.code_phase      = cmd_r.code_phase;
             state_cmd.code_step       = cmd_r.code_step;
@@ -166,11 +175,9 @@ module mrl_corr_channel
             state_cmd.profile_pending = 1'b0;
             state_cmd.profile_next    = cmd_r.profile;
             state_cmd.dump_ms         = '0;
-            state_cmd.dump_first_ms   = '0;
-            state_cmd.dump_first_bit  = '0;
 
             // Late start returns to idle with a second tag step
-            if (cmd_r.start_index < i_frame_index) begin
+            if (start_index_r < i_frame_index) begin
               state_cmd.mode  = MODE_IDLE;
               state_cmd.tag   = state_r.tag + RUN_TAG_W'(2);
               state_cmd.armed = 1'b0;
@@ -206,7 +213,7 @@ module mrl_corr_channel
     end
 
     // Start an armed channel on its own sample
-    if (state_cmd.armed && state_cmd.start_index == i_frame_index) begin
+    if (state_cmd.armed && start_index_r == i_frame_index) begin
       state_cmd.armed   = 1'b0;
       state_cmd.running = 1'b1;
     end
@@ -239,11 +246,22 @@ module mrl_corr_channel
     end
   end
 
+  // Reset only the control fields
+  // The counters, phases and steps of a channel are loaded by every start before a visit reads
+  // them, and an idle channel shows none of them, so they skip the reset to save its gates.
   always_ff @(posedge i_clk) begin
+    state_r <= state_nxt;
     if (!i_rst_n) begin
-      state_r <= '0;
-    end else begin
-      state_r <= state_nxt;
+      state_r.mode            <= MODE_IDLE;
+      state_r.tag             <= '0;
+      state_r.armed           <= 1'b0;
+      state_r.running         <= 1'b0;
+      state_r.fresh           <= 1'b0;
+      state_r.bit_synced      <= 1'b0;
+      state_r.spacing         <= SPACING_HALF;
+      state_r.spacing_pending <= 1'b0;
+      state_r.profile         <= '0;
+      state_r.profile_pending <= 1'b0;
     end
   end
 
@@ -281,12 +299,11 @@ module mrl_corr_channel
   end
 
   always_ff @(posedge i_clk) begin
+    rate_r  <= rate_nxt;
+    align_r <= align_nxt;
     if (!i_rst_n) begin
-      rate_r  <= '0;
-      align_r <= '0;
-    end else begin
-      rate_r  <= rate_nxt;
-      align_r <= align_nxt;
+      rate_r.valid  <= 1'b0;
+      align_r.valid <= 1'b0;
     end
   end
 

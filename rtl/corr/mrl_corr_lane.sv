@@ -173,9 +173,7 @@ module mrl_corr_lane
       end
     end
     if (dump) begin
-      next.dump_ms        = '0;
-      next.dump_first_ms  = ms_new;
-      next.dump_first_bit = bit_new;
+      next.dump_ms = '0;
       if (current.spacing_pending) begin
         next.spacing         = current.spacing_next;
         next.spacing_pending = 1'b0;
@@ -216,6 +214,16 @@ module mrl_corr_lane
 
   assign o_state = next;
 
+  // Recover where the dump started
+  // Every ms since the last dump moved ms_in_bit on by one without an alignment, because an
+  // alignment ends a dump, and every bit_count step falls on a dump, so neither start is stored.
+  logic [MS_IN_BIT_W:0] ms_back;
+  logic [MS_IN_BIT_W-1:0] dump_first_ms;
+
+  assign ms_back = {1'b0, current.ms_in_bit} - {1'b0, current.dump_ms};
+  assign dump_first_ms = ms_back[MS_IN_BIT_W] ? ms_back[MS_IN_BIT_W-1:0] + MS_IN_BIT_W'(MS_PER_BIT)
+                                              : ms_back[MS_IN_BIT_W-1:0];
+
   always_comb begin
     o_meta.tag          = current.tag;
     o_meta.mode         = next.mode;
@@ -223,8 +231,8 @@ module mrl_corr_lane
     o_meta.length_ms    = length_new;
     o_meta.spacing      = current.spacing;
     o_meta.bit_synced   = current.bit_synced;
-    o_meta.ms_in_bit    = current.dump_first_ms;
-    o_meta.bit_count    = current.dump_first_bit;
+    o_meta.ms_in_bit    = dump_first_ms;
+    o_meta.bit_count    = current.bit_count;
     o_meta.sample_index = i_index;
   end
 

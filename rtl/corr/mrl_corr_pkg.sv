@@ -18,7 +18,6 @@ package mrl_corr_pkg;
     logic                              armed;
     logic                              running;
     logic                              fresh;
-    sample_index_t                     start_index;
     logic [CHIP_W-1:0]                 chip;
     logic [NCO_W-1:0]                  code_phase;
     logic [NCO_W-1:0]                  code_step;
@@ -37,8 +36,6 @@ package mrl_corr_pkg;
     logic                              profile_pending;
     logic [PROFILE_W-1:0]              profile_next;
     logic [DUMP_MS_W-1:0]              dump_ms;
-    logic [MS_IN_BIT_W-1:0]            dump_first_ms;
-    logic [BIT_COUNT_W-1:0]            dump_first_bit;
   } ch_state_t;
 
   // Scheduled rate change (UPD_RATES or UPD_TRACK)
