@@ -142,12 +142,13 @@ module mrl_corr
   logic          [NUM_CHANNELS_P-1:0] rate_loaded;
   logic          [NUM_CHANNELS_P-1:0] align_loaded;
   ch_meas_t      [NUM_CHANNELS_P-1:0] latch_bank_r;
+  logic          [NUM_CHANNELS_P-1:0] latch_active_r;
 
   // Lane outputs
   ch_state_t     [   NUM_LANES_P-1:0] lane_state;
   dump_meta_t    [   NUM_LANES_P-1:0] lane_meta;
   ch_meas_t      [   NUM_LANES_P-1:0] lane_latch;
-  run_tag_t      [   NUM_LANES_P-1:0] lane_sums_tag;
+  logic          [   NUM_LANES_P-1:0] lane_latch_active;
   sums_t         [   NUM_LANES_P-1:0] lane_sums;
 
   // Observation points
@@ -225,8 +226,8 @@ module mrl_corr
         .o_meta           (lane_meta[lane]),
         .o_latch_write    (slot_latch_write),
         .o_latch          (lane_latch[lane]),
+        .o_latch_active   (lane_latch_active[lane]),
         .o_sums_write     (slot_sums_write),
-        .o_sums_tag       (lane_sums_tag[lane]),
         .o_sums           (lane_sums[lane]),
         .o_visit_valid    (lane_visit_valid[lane]),
         .o_visit_channel  (lane_visit_channel[lane]),
@@ -264,7 +265,6 @@ module mrl_corr
         .i_meta_write    (meta_write[ch]),
         .i_meta          (lane_meta[LANE]),
         .i_sums_write    (sums_write[ch]),
-        .i_sums_tag      (lane_sums_tag[LANE]),
         .i_sums          (lane_sums[LANE]),
         .i_pop           (pop[ch]),
         .o_state         (state[ch]),
@@ -290,7 +290,8 @@ module mrl_corr
     // Write the latch bank in the channel's own slot
     always_ff @(posedge i_clk) begin
       if (latch_write[ch]) begin
-        latch_bank_r[ch] <= lane_latch[LANE];
+        latch_bank_r[ch]   <= lane_latch[LANE];
+        latch_active_r[ch] <= lane_latch_active[LANE];
       end
     end
   end
@@ -308,6 +309,12 @@ module mrl_corr
     end
     if (int'(i_latch_rd_channel) < NUM_CHANNELS_P) begin
       o_latch_rd_data = latch_bank_r[i_latch_rd_channel];
+
+      // Show an idle or armed channel as idle with its tag only
+      if (!latch_active_r[i_latch_rd_channel]) begin
+        o_latch_rd_data     = '0;
+        o_latch_rd_data.tag = latch_bank_r[i_latch_rd_channel].tag;
+      end
     end
   end
 

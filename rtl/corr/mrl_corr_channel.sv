@@ -27,7 +27,6 @@ module mrl_corr_channel
     input  logic          i_meta_write,
     input  dump_meta_t    i_meta,
     input  logic          i_sums_write,
-    input  run_tag_t      i_sums_tag,
     input  sums_t         i_sums,
     input  logic          i_pop,
     output ch_state_t     o_state,
@@ -43,44 +42,48 @@ module mrl_corr_channel
 
   localparam channel_t CHANNEL = CHANNEL_W'(CHANNEL_INDEX);
 
-  ch_state_t                  state_r;
-  ch_state_t                  state_nxt;
-  ch_state_t                  state_cmd;
-  logic                       cmd_valid_r;
-  rate_slot_t                 rate_r;
-  rate_slot_t                 rate_nxt;
-  align_slot_t                align_r;
-  align_slot_t                align_nxt;
-  dump_meta_t                 meta_r;
-  sums_t                      sums_r;
-  logic                       pending_r;
-  logic                       pending_nxt;
-  logic                       late_start_r;
-  logic        [         9:0] start_g1;
-  logic        [         9:0] start_g2;
-  logic        [WINDOW_W-1:0] start_window;
-  logic                       went_idle_r;
+  ch_state_t                    state_r;
+  ch_state_t                    state_nxt;
+  ch_state_t                    state_cmd;
+  logic                         cmd_valid_r;
+  rate_slot_t                   rate_r;
+  rate_slot_t                   rate_nxt;
+  align_slot_t                  align_r;
+  align_slot_t                  align_nxt;
+  dump_meta_t                   meta_r;
+  sums_t                        sums_r;
+  logic                         pending_r;
+  logic                         pending_nxt;
+  logic                         late_start_r;
+  logic          [         9:0] start_g1;
+  logic          [         9:0] start_g2;
+  logic          [WINDOW_W-1:0] start_window;
+  logic                         went_idle_r;
 
-  run_tag_t                   current_tag;
-  logic                       fw_current;
-  logic                       ffe_current;
-  logic                       fw_hit;
-  logic                       ffe_hit;
-  logic                       incoming_valid;
-  ch_cmd_t                    incoming;
-  logic                       cmd_accept;
-  logic                       cmd_apply;
-  sample_index_t              start_index_r;
-  logic                       apply_idle;
-  logic                       apply_late;
-  logic                       loop_hit;
-  logic                       ffe_upd_hit;
-  logic                       upd_accept;
+  run_tag_t                     current_tag;
+  logic                         fw_current;
+  logic                         ffe_current;
+  logic                         fw_hit;
+  logic                         ffe_hit;
+  logic                         incoming_valid;
+  ch_cmd_t                      incoming;
+  logic                         cmd_accept;
+  logic                         cmd_apply;
+  sample_index_t                start_index_r;
+  logic                         apply_idle;
+  logic                         apply_late;
+  logic                         loop_hit;
+  logic                         ffe_upd_hit;
+  logic                         loop_upd_current;
+  logic                         ffe_upd_current;
+  logic                         upd_accept;
+  logic                         rate_load;
+  logic                         align_load;
 
   // The channel field is decoded before the command and the update are stored.
   /* verilator lint_off UNUSEDSIGNAL */
-  ch_cmd_t                    cmd_r;
-  ch_upd_t                    upd;
+  ch_cmd_t                      cmd_r;
+  ch_upd_t                      upd;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Drop tagged commands of an earlier run
@@ -150,7 +153,7 @@ module mrl_corr_channel
           state_cmd.tag     = state_r.tag + 1'b1;
           state_cmd.armed   = 1'b0;
           state_cmd.running = 1'b0;
-          state_cmd.fresh   = 1'b0;
+          state_cmd.restart = 1'b0;
         end
         CMD_START: begin
           if (state_r.mode == MODE_IDLE
@@ -159,7 +162,7 @@ module mrl_corr_channel
             state_cmd.tag             = state_r.tag + 1'b1;
             state_cmd.armed           = 1'b1;
             state_cmd.running         = 1'b0;
-            state_cmd.fresh           = 1'b1;
+            state_cmd.restart         = 1'b1;
             state_cmd.chip            = '0;
             state_cmd.code_phase      = cmd_r.code_phase;
             state_cmd.code_step       = cmd_r.code_step;
@@ -178,10 +181,10 @@ module mrl_corr_channel
 
             // Late start returns to idle with a second tag step
             if (start_index_r < i_frame_index) begin
-              state_cmd.mode  = MODE_IDLE;
-              state_cmd.tag   = state_r.tag + RUN_TAG_W'(2);
+              state_cmd.mode = MODE_IDLE;
+              state_cmd.tag = state_r.tag + RUN_TAG_W'(2);
               state_cmd.armed = 1'b0;
-              state_cmd.fresh = 1'b0;
+              state_cmd.restart = 1'b0;
             end
           end
         end
@@ -256,7 +259,7 @@ module mrl_corr_channel
       state_r.tag             <= '0;
       state_r.armed           <= 1'b0;
       state_r.running         <= 1'b0;
-      state_r.fresh           <= 1'b0;
+      state_r.restart         <= 1'b0;
       state_r.bit_synced      <= 1'b0;
       state_r.spacing         <= SPACING_HALF;
       state_r.spacing_pending <= 1'b0;
@@ -266,10 +269,17 @@ module mrl_corr_channel
   end
 
   // Take scheduled updates with the current tag
-  assign loop_hit    = i_loop_upd_valid && i_loop_upd.channel == CHANNEL;
+  assign loop_hit = i_loop_upd_valid && i_loop_upd.channel == CHANNEL;
   assign ffe_upd_hit = i_ffe_upd_valid && i_ffe_upd.channel == CHANNEL;
-  assign upd         = ffe_upd_hit ? i_ffe_upd : i_loop_upd;
-  assign upd_accept  = (loop_hit || ffe_upd_hit) && state_r.running && upd.tag == state_r.tag;
+  assign upd = ffe_upd_hit ? i_ffe_upd : i_loop_upd;
+
+  // Compare both tags before the pick, so the load enables do not wait for the data multiplexer
+  assign loop_upd_current = i_loop_upd.tag == state_r.tag;
+  assign ffe_upd_current = i_ffe_upd.tag == state_r.tag;
+  assign upd_accept = state_r.running
+                      && (ffe_upd_hit ? ffe_upd_current : loop_hit && loop_upd_current);
+  assign rate_load = upd_accept && (upd.kind == UPD_RATES || upd.kind == UPD_TRACK);
+  assign align_load = upd_accept && upd.kind == UPD_ALIGN;
 
   always_comb begin
     rate_nxt  = rate_r;
@@ -280,14 +290,14 @@ module mrl_corr_channel
     if (i_align_taken) begin
       align_nxt.valid = 1'b0;
     end
-    if (upd_accept && (upd.kind == UPD_RATES || upd.kind == UPD_TRACK)) begin
+    if (rate_load) begin
       rate_nxt.valid        = 1'b1;
       rate_nxt.track        = upd.kind == UPD_TRACK;
       rate_nxt.apply_index  = upd.apply_index;
       rate_nxt.code_step    = upd.code_step;
       rate_nxt.carrier_step = upd.carrier_step;
     end
-    if (upd_accept && upd.kind == UPD_ALIGN) begin
+    if (align_load) begin
       align_nxt.valid       = 1'b1;
       align_nxt.apply_index = upd.apply_index;
       align_nxt.ms_offset   = upd.ms_offset;
@@ -313,7 +323,7 @@ module mrl_corr_channel
     if (i_pop) begin
       pending_nxt = 1'b0;
     end
-    if (i_sums_write && i_sums_tag == state_r.tag) begin
+    if (i_sums_write) begin
       pending_nxt = 1'b1;
     end
     if (apply_idle) begin
@@ -333,7 +343,7 @@ module mrl_corr_channel
     if (i_meta_write) begin
       meta_r <= i_meta;
     end
-    if (i_sums_write && i_sums_tag == state_r.tag) begin
+    if (i_sums_write) begin
       sums_r <= i_sums;
     end
   end
@@ -356,8 +366,8 @@ module mrl_corr_channel
     o_mbox.ql           = sums_r.ql;
   end
 
-  assign o_rate_loaded  = upd_accept && (upd.kind == UPD_RATES || upd.kind == UPD_TRACK);
-  assign o_align_loaded = upd_accept && upd.kind == UPD_ALIGN;
+  assign o_rate_loaded  = rate_load;
+  assign o_align_loaded = align_load;
   assign o_mbox_pending = pending_r;
   assign o_state        = state_r;
   assign o_rate         = rate_r;

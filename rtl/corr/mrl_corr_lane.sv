@@ -36,8 +36,8 @@ module mrl_corr_lane
     output dump_meta_t                                      o_meta,
     output logic          [     SLOTS_P-1:0]                o_latch_write,
     output ch_meas_t                                        o_latch,
+    output logic                                            o_latch_active,
     output logic          [     SLOTS_P-1:0]                o_sums_write,
-    output run_tag_t                                        o_sums_tag,
     output sums_t                                           o_sums,
     output logic                                            o_visit_valid,
     output channel_t                                        o_visit_channel,
@@ -50,6 +50,7 @@ module mrl_corr_lane
   typedef logic signed [WIPE_W-1:0] wipe_t;
   typedef logic signed [REPLICA_W-1:0] replica_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic [CROSS_W-1:0] cross_t;
 
   // Visit stage
   ch_state_t                     current;
@@ -113,7 +114,6 @@ module mrl_corr_lane
 
   always_comb begin
     next = current;
-    next.fresh = 1'b0;
 
     // Apply a scheduled rate change before the sample
     if (rate_due) begin
@@ -172,6 +172,11 @@ module mrl_corr_lane
         next.profile_pending = 1'b0;
       end
     end
+
+    // Start new sums with the sample after a dump
+    // The accumulators are not cleared at the dump, so the first sample of the next dump ignores them.
+    next.restart = dump;
+
     if (dump) begin
       next.dump_ms = '0;
       if (current.spacing_pending) begin
@@ -217,7 +222,7 @@ module mrl_corr_lane
   // Recover where the dump started
   // Every ms since the last dump moved ms_in_bit on by one without an alignment, because an
   // alignment ends a dump, and every bit_count step falls on a dump, so neither start is stored.
-  logic [MS_IN_BIT_W:0] ms_back;
+  logic [  MS_IN_BIT_W:0] ms_back;
   logic [MS_IN_BIT_W-1:0] dump_first_ms;
 
   assign ms_back = {1'b0, current.ms_in_bit} - {1'b0, current.dump_ms};
@@ -237,24 +242,22 @@ module mrl_corr_lane
   end
 
   // Latch the state after the advance
+  // The latch bank clears the record of a channel that did not run when it is read.
   always_comb begin
-    o_latch = '0;
-    o_latch.tag = current.tag;
-    if (active) begin
-      o_latch.mode           = next.mode;
-      o_latch.bit_synced     = next.bit_synced;
-      o_latch.code_lock      = i_code_lock[i_slot];
-      o_latch.carrier_lock   = i_carrier_lock[i_slot];
-      o_latch.ms_in_bit      = next.ms_in_bit;
-      o_latch.bit_count      = next.bit_count;
-      o_latch.chip           = next.chip;
-      o_latch.code_phase     = next.code_phase;
-      o_latch.carrier_cycles = next.carrier_phase[CARRIER_PHASE_W-1:NCO_W];
-      o_latch.carrier_phase  = next.carrier_phase[NCO_W-1:0];
-    end else begin
-      o_latch.mode = MODE_IDLE;
-    end
+    o_latch.mode           = next.mode;
+    o_latch.tag            = current.tag;
+    o_latch.bit_synced     = next.bit_synced;
+    o_latch.code_lock      = i_code_lock[i_slot];
+    o_latch.carrier_lock   = i_carrier_lock[i_slot];
+    o_latch.ms_in_bit      = next.ms_in_bit;
+    o_latch.bit_count      = next.bit_count;
+    o_latch.chip           = next.chip;
+    o_latch.code_phase     = next.code_phase;
+    o_latch.carrier_cycles = next.carrier_phase[CARRIER_PHASE_W-1:NCO_W];
+    o_latch.carrier_phase  = next.carrier_phase[NCO_W-1:0];
   end
+
+  assign o_latch_active  = active;
 
   assign o_visit_valid   = active;
   assign o_visit_channel = CHANNEL_W'(int'(i_slot) * NUM_LANES_P + LANE_INDEX);
@@ -264,9 +267,8 @@ module mrl_corr_lane
   logic                        s1_valid_r;
   logic       [    SLOT_W-1:0] s1_slot_r;
   logic                        s1_restart_r;
-  logic                        s1_dump_r;
   logic                        s1_keep_r;
-  run_tag_t                    s1_tag_r;
+  logic                        s1_tag_bit_r;
   logic       [  WINDOW_W-1:0] s1_window_r;
   logic       [     NCO_W-1:0] s1_phase_r;
   logic       [     NCO_W-1:0] s1_step_r;
@@ -284,10 +286,9 @@ module mrl_corr_lane
 
   always_ff @(posedge i_clk) begin
     s1_slot_r    <= i_slot;
-    s1_restart_r <= current.fresh;
-    s1_dump_r    <= dump;
+    s1_restart_r <= current.restart;
     s1_keep_r    <= dump && !i_mbox_pending[i_slot];
-    s1_tag_r     <= current.tag;
+    s1_tag_bit_r <= current.tag[0];
     s1_window_r  <= current.window;
     s1_phase_r   <= current.code_phase;
     s1_step_r    <= next.code_step;
@@ -320,22 +321,32 @@ module mrl_corr_lane
   assign prompt_bits = prompt_sum[NCO_W] ? s1_window_r[1:0] : s1_window_r[2:1];
   assign late_bits = late_sum[NCO_W] ? s1_window_r[1:0] : s1_window_r[2:1];
 
+  // Step each replica across the sample
+  // Only the carry and the bits from 2^22 up reach the weight, so only those are registered.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NCO_W:0] early_cross;
+  logic [NCO_W:0] prompt_cross;
+  logic [NCO_W:0] late_cross;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign early_cross  = {1'b0, early_sum[NCO_W-1:0]} + {1'b0, s1_step_r};
+  assign prompt_cross = {1'b0, prompt_sum[NCO_W-1:0]} + {1'b0, s1_step_r};
+  assign late_cross   = {1'b0, late_sum[NCO_W-1:0]} + {1'b0, s1_step_r};
+
   // Register the replica positions
-  logic                  s2_valid_r;
-  logic     [SLOT_W-1:0] s2_slot_r;
-  logic                  s2_restart_r;
-  logic                  s2_dump_r;
-  logic                  s2_keep_r;
-  run_tag_t              s2_tag_r;
-  logic     [ NCO_W-1:0] s2_step_r;
-  logic     [ NCO_W-1:0] s2_early_r;
-  logic     [ NCO_W-1:0] s2_prompt_r;
-  logic     [ NCO_W-1:0] s2_late_r;
-  logic     [       1:0] s2_early_bits_r;
-  logic     [       1:0] s2_prompt_bits_r;
-  logic     [       1:0] s2_late_bits_r;
-  wipe_t                 s2_wipe_i_r;
-  wipe_t                 s2_wipe_q_r;
+  logic                s2_valid_r;
+  logic   [SLOT_W-1:0] s2_slot_r;
+  logic                s2_restart_r;
+  logic                s2_keep_r;
+  logic                s2_tag_bit_r;
+  cross_t              s2_early_r;
+  cross_t              s2_prompt_r;
+  cross_t              s2_late_r;
+  logic   [       1:0] s2_early_bits_r;
+  logic   [       1:0] s2_prompt_bits_r;
+  logic   [       1:0] s2_late_bits_r;
+  wipe_t               s2_wipe_i_r;
+  wipe_t               s2_wipe_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -348,13 +359,11 @@ module mrl_corr_lane
   always_ff @(posedge i_clk) begin
     s2_slot_r        <= s1_slot_r;
     s2_restart_r     <= s1_restart_r;
-    s2_dump_r        <= s1_dump_r;
     s2_keep_r        <= s1_keep_r;
-    s2_tag_r         <= s1_tag_r;
-    s2_step_r        <= s1_step_r;
-    s2_early_r       <= early_sum[NCO_W-1:0];
-    s2_prompt_r      <= prompt_sum[NCO_W-1:0];
-    s2_late_r        <= late_sum[NCO_W-1:0];
+    s2_tag_bit_r     <= s1_tag_bit_r;
+    s2_early_r       <= early_cross[NCO_W:REPLICA_FRAC_SHIFT];
+    s2_prompt_r      <= prompt_cross[NCO_W:REPLICA_FRAC_SHIFT];
+    s2_late_r        <= late_cross[NCO_W:REPLICA_FRAC_SHIFT];
     s2_early_bits_r  <= early_bits;
     s2_prompt_bits_r <= prompt_bits;
     s2_late_bits_r   <= late_bits;
@@ -364,17 +373,14 @@ module mrl_corr_lane
 
   // Weight the two chips around a boundary inside the step
   // Bit 0 of the chip pair is code[a] and bit 1 is code[a + 1], with 1 meaning -1.
-  function automatic replica_t replica(logic [NCO_W-1:0] fraction, logic [NCO_W-1:0] step,
-                                       logic [1:0] chips);
-    logic     [     NCO_W:0] crossing;
+  function automatic replica_t replica(cross_t crossing, logic [1:0] chips);
     logic     [WEIGHT_W-1:0] weight;
     replica_t                first;
     replica_t                second;
-    crossing = {1'b0, fraction} + {1'b0, step};
-    weight   = '0;
-    if (crossing[NCO_W]) begin
-      weight = (crossing[NCO_W-1:REPLICA_FRAC_SHIFT] >= (NCO_W - REPLICA_FRAC_SHIFT)'(REPLICA_SCALE))
-               ? WEIGHT_W'(REPLICA_SCALE) : WEIGHT_W'(crossing[NCO_W-1:REPLICA_FRAC_SHIFT]);
+    weight = '0;
+    if (crossing[CROSS_W-1]) begin
+      weight = (crossing[CROSS_W-2:0] >= (CROSS_W - 1)'(REPLICA_SCALE))
+               ? WEIGHT_W'(REPLICA_SCALE) : WEIGHT_W'(crossing[CROSS_W-2:0]);
     end
     first  = REPLICA_W'(REPLICA_SCALE) - REPLICA_W'(weight);
     second = REPLICA_W'(weight);
@@ -385,9 +391,8 @@ module mrl_corr_lane
   logic                  s3_valid_r;
   logic     [SLOT_W-1:0] s3_slot_r;
   logic                  s3_restart_r;
-  logic                  s3_dump_r;
   logic                  s3_keep_r;
-  run_tag_t              s3_tag_r;
+  logic                  s3_tag_bit_r;
   replica_t              s3_early_r;
   replica_t              s3_prompt_r;
   replica_t              s3_late_r;
@@ -405,12 +410,11 @@ module mrl_corr_lane
   always_ff @(posedge i_clk) begin
     s3_slot_r    <= s2_slot_r;
     s3_restart_r <= s2_restart_r;
-    s3_dump_r    <= s2_dump_r;
     s3_keep_r    <= s2_keep_r;
-    s3_tag_r     <= s2_tag_r;
-    s3_early_r   <= replica(s2_early_r, s2_step_r, s2_early_bits_r);
-    s3_prompt_r  <= replica(s2_prompt_r, s2_step_r, s2_prompt_bits_r);
-    s3_late_r    <= replica(s2_late_r, s2_step_r, s2_late_bits_r);
+    s3_tag_bit_r <= s2_tag_bit_r;
+    s3_early_r   <= replica(s2_early_r, s2_early_bits_r);
+    s3_prompt_r  <= replica(s2_prompt_r, s2_prompt_bits_r);
+    s3_late_r    <= replica(s2_late_r, s2_late_bits_r);
     s3_wipe_i_r  <= s2_wipe_i_r;
     s3_wipe_q_r  <= s2_wipe_q_r;
   end
@@ -419,9 +423,8 @@ module mrl_corr_lane
   logic                  s4_valid_r;
   logic     [SLOT_W-1:0] s4_slot_r;
   logic                  s4_restart_r;
-  logic                  s4_dump_r;
   logic                  s4_keep_r;
-  run_tag_t              s4_tag_r;
+  logic                  s4_tag_bit_r;
   product_t              s4_ie_r;
   product_t              s4_qe_r;
   product_t              s4_ip_r;
@@ -440,9 +443,8 @@ module mrl_corr_lane
   always_ff @(posedge i_clk) begin
     s4_slot_r    <= s3_slot_r;
     s4_restart_r <= s3_restart_r;
-    s4_dump_r    <= s3_dump_r;
     s4_keep_r    <= s3_keep_r;
-    s4_tag_r     <= s3_tag_r;
+    s4_tag_bit_r <= s3_tag_bit_r;
     s4_ie_r      <= s3_wipe_i_r * s3_early_r;
     s4_qe_r      <= s3_wipe_q_r * s3_early_r;
     s4_ip_r      <= s3_wipe_i_r * s3_prompt_r;
@@ -468,19 +470,25 @@ module mrl_corr_lane
 
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
-      acc_r[s4_slot_r] <= s4_dump_r ? '0 : acc_sum;
+      acc_r[s4_slot_r] <= acc_sum;
     end
   end
 
+  // Drop the sums of a run that ended while they were in the pipeline
+  // Strobes are 5 cycles apart, so at most one idle can land between a visit and its stage 4, and
+  // a running channel never takes a start. The tag then moved by one, which its lowest bit shows.
+  logic s4_current_bit;
+
+  assign s4_current_bit = i_state[s4_slot_r].tag[0];
+
   always_comb begin
     o_sums_write = '0;
-    if (s4_valid_r && s4_keep_r) begin
+    if (s4_valid_r && s4_keep_r && s4_tag_bit_r == s4_current_bit) begin
       o_sums_write[s4_slot_r] = 1'b1;
     end
   end
 
-  assign o_sums_tag = s4_tag_r;
-  assign o_sums     = acc_sum;
+  assign o_sums = acc_sum;
 
 `ifndef SYNTHESIS
 `ifndef FORMAL
@@ -499,6 +507,21 @@ module mrl_corr_lane
   a_align_flag_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active |-> align_ready_r == (align.valid && i_index >= align.apply_index));
+
+  // Carry the whole tag beside the pipeline to check the one-bit test
+  run_tag_t check_tag_r[4];
+
+  always_ff @(posedge i_clk) begin
+    check_tag_r[0] <= current.tag;
+    for (int stage = 1; stage < 4; stage++) begin
+      check_tag_r[stage] <= check_tag_r[stage-1];
+    end
+  end
+
+  a_tag_bit_decides :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s4_valid_r && s4_keep_r
+      |-> (s4_tag_bit_r == s4_current_bit) == (check_tag_r[3] == i_state[s4_slot_r].tag));
 `endif
 `endif
 

@@ -9,6 +9,7 @@ package mrl_corr_pkg;
   localparam int WEIGHT_W = 7;
   localparam int WIPE_W = 6;
   localparam int PRODUCT_W = WIPE_W + REPLICA_W - 1;
+  localparam int CROSS_W = NCO_W - REPLICA_FRAC_SHIFT + 1;
   localparam logic [NCO_W-1:0] HALF_STEP = 32'h0800_0000;
 
   // Running state of one channel
@@ -17,7 +18,7 @@ package mrl_corr_pkg;
     run_tag_t                          tag;
     logic                              armed;
     logic                              running;
-    logic                              fresh;
+    logic                              restart;
     logic [CHIP_W-1:0]                 chip;
     logic [NCO_W-1:0]                  code_phase;
     logic [NCO_W-1:0]                  code_step;
