@@ -381,8 +381,8 @@ in flops. No single array exceeds 4,096 bits.
    * - Storage
      - Bits
      - Reason it stays in flops
-   * - Epoch latch bank (``latch_bank_r`` of ``mrl_corr``)
-     - 16 × 160 = 2,560
+   * - Epoch latch bank (``latch_bank_r`` and ``latch_active_r`` of ``mrl_corr``)
+     - 16 × 161 = 2,576
      - The four lanes write it in the same cycles, each lane one channel of its own slot, and the
        record copy of ``mrl_csr_meas`` reads one entry in the cycle it asks for it. A macro takes one
        write per port and cycle and returns its data a cycle later, which would change the record
@@ -401,6 +401,75 @@ in flops. No single array exceeds 4,096 bits.
      - Under 1,024 bits.
 
 The time unit holds no array.
+
+Correlator alone
+----------------
+
+The table compares two runs of ``make synth-unit UNIT=mrl_corr`` on 20 December 2026, both on 8 cores
+shared with other jobs. The first run used the correlator before its area cuts and the second the
+RTL as shipped. On the second, ``make test-corr`` passes with every dump and record bit-exact and
+the formal job of the correlator passes. The flop total of the first run was not kept, so its row
+gives only the modules that were read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 20
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, every module of ``mrl_corr``
+     - 155,931
+     - 136,751
+   * - Cells of ``mrl_corr`` itself
+     - 21,454
+     - 21,645
+   * - Cells of one ``mrl_corr_channel``
+     - 5,260 to 5,459
+     - 4,260 to 4,408
+   * - Cells of one ``mrl_corr_lane``
+     - 12,157 to 12,433
+     - 11,275 to 11,481
+   * - Flops (``sg13g2_dfrbpq_1``), every module
+     - not kept
+     - 22,751
+   * - Flops of ``mrl_corr`` itself, of channel 0 and of lane 0
+     - 2,671, 1,097 and 1,175
+     - 2,687, 996 and 1,032
+   * - Worst setup slack, as mapped
+     - 3.147 ns
+     - 2.662 ns
+   * - Worst setup slack after buffering
+     - 3.379 ns
+     - 2.849 ns
+   * - Failing setup endpoints after buffering
+     - 0
+     - 0
+   * - Setup endpoints under 1.222 ns after buffering
+     - 0
+     - 0
+   * - Flow synthesis time
+     - 335 s
+     - 381 s
+
+The largest single cut comes from the reset. The channel state and the rate and align slots were reset as
+a whole, and a synchronous reset costs a gate on every flop. Only their control fields are reset now
+(the Frame section of the Correlator unit description gives the reasoning). The other cuts remove
+stored copies and move work that runs only in a channel's slot into its lane. The start
+index is held once beside the command slot instead of in the slot and in the channel state. The
+first ms and the bit count of a dump are derived at the dump instead of stored. The tags of both
+update sources are compared before the source is picked, which takes the data multiplexer out of the
+load enables. In the lanes, finished sums are tested against the channel's tag with one bit, the
+accumulators restart by a flag instead of being cleared, only the carry and the upper bits of each
+replica crossing are registered, and the zeros of an idle channel's record are formed once at the
+latch read port.
+
+After buffering, the worst endpoints of the second run are the outputs of the latch read port,
+which now clears the record of an idle channel, and those of the first run were the outputs of the
+mailbox read ports. Both ports are combinational from the channel select. As mapped, the worst
+endpoint of the second run is the registered apply-index compare of the rate slot in each lane
+(``rate_due_r``). Nearly half of the cells of ``mrl_corr`` itself are buffers that the mapping puts
+behind the latch bank and mailbox flops, which drive the read multiplexers.
 One unit alone
 --------------
 

@@ -37,6 +37,18 @@ combinational block that applies the slot. A handover idle that arrives in the c
 firmware idle is applied is therefore dropped, and a firmware start sent in that cycle is taken.
 An assertion checks that a tagged command in the slot always matches the channel's tag.
 
+The start index is kept in its own register beside the slot rather than in the slot and again in
+the channel state. A command that is taken while the channel will be idle when the slot applies
+writes it, and no other command does. An armed channel therefore keeps its start index while later
+commands pass through the slot, and a start is always applied with its own index.
+
+Reset clears only the control fields of a channel (mode, tag, armed, running, restart, bit sync,
+profile and spacing with their pending flags) and the valid flags of the slots and the mailbox. The
+counters, phases, steps, code generator and pending values are loaded by every start before a visit
+reads them, and an idle channel shows none of them at the ports, so they are left out of the reset
+to save its gates. A model that resets every field, as the interface description does, therefore
+sees the same behaviour at the ports.
+
 Visit stage
 -----------
 
@@ -44,6 +56,12 @@ The visit stage holds the feedback part of the channel arithmetic: the 32-bit co
 counter, the code generator step, the 64-bit carrier phase, the ms and bit counters, the bit
 alignment, the dump decision and the profile and spacing hand-overs. It also forms the epoch record
 and the dump fields, which are written into the latch bank and the mailbox in the same cycle.
+
+The channel does not store where the current dump started. Every ms boundary without a dump moves
+ms_in_bit on by one, because an alignment always ends a dump, so the first ms of the dump is
+ms_in_bit minus the ms counted since the last dump, modulo 20. The bit counter steps only at a bit
+edge, and a bit edge always ends a dump, so the bit count at the start of the dump is the current
+bit count.
 
 Two measures keep this single cycle short. The 64-bit apply index compares of the rate and align
 slots run one cycle ahead, in the previous slot's visit or in the strobe cycle for slot 0, and leave
@@ -70,16 +88,22 @@ Only the accumulation runs behind the visit, in four registered stages per lane.
 Stage Work
 ===== ========================================================================================
 1     Carrier wipe (3-bit table times 4-bit sample), the three replica positions with their chip
-      carry or borrow, selection of the two window chips of each replica
-2     Chip boundary test and weight of each replica (32-bit add and clamp)
+      carry or borrow, selection of the two window chips of each replica, and each position plus
+      the code step, of which the carry and bits 22 to 31 are kept
+2     Chip boundary test and weight of each replica (clamp to 64)
 3     Six products of wiped sample and replica (6 by 8 bits)
-4     Six 32-bit accumulator adds into the slot's accumulator set, or into the mailbox on a dump
+4     Six 32-bit accumulator adds into the slot's accumulator set, and on a dump into the mailbox
 ===== ========================================================================================
 
-The pipeline carries the slot, the run tag, a restart flag for the first sample of a run and the
-dump flag. At stage 4 the sums are written into the mailbox only if the carried tag still equals the
-channel's tag. This drops a dump that was in flight when ``CMD_IDLE`` was applied. The accumulators
-of a slot are read and written only at stage 4, again 5 cycles apart.
+The pipeline carries the slot, the lowest bit of the run tag, a restart flag and a flag that the
+dump goes to the mailbox. The restart flag is set for the first sample of a run and for the sample
+after every dump, and stage 4 then adds the product to zero instead of the stored sums. The
+accumulators are therefore never cleared. At stage 4 the sums are written into the mailbox only if
+the carried tag bit still equals that of the channel's tag. This drops a dump that was in flight
+when ``CMD_IDLE`` was applied. One bit is enough because strobes are at least 5 cycles apart, so at
+most one command slot lies between a visit and its stage 4, and a running channel changes its tag
+there only by one idle. A simulation assertion compares the one-bit test with the full tag. The
+accumulators of a slot are read and written only at stage 4, again 5 cycles apart.
 
 Mailbox and latch bank
 ----------------------
@@ -87,31 +111,37 @@ Mailbox and latch bank
 The dump fields other than the sums are written into the mailbox in the visit cycle, and the sums
 and the pending flag four cycles later. A dump is written only when the mailbox is empty at the
 visit, which it always is in correct operation. The latch bank has one record per channel and is
-written in the visit cycle of the epoch sample. ``o_latch_busy`` holds the bank from the cycle after
-the epoch strobe until a release that comes after ``o_latch_done``.
+written in the visit cycle of the epoch sample. The lanes write every record as if the channel ran,
+together with a flag that says whether it did, and the read port shows a record without the flag as
+mode ``MODE_IDLE``, its tag and zeros. The zeros are thus formed once at the read port and not in every
+lane. ``o_latch_busy`` holds the bank from the cycle after the epoch strobe until a release that
+comes after ``o_latch_done``.
 
 Resources
 ---------
 
-The flop count follows from the RTL as listed below.
+The flop count follows from the RTL as listed below. The command slot counts only the fields that
+are read, because synthesis removes the channel, tag and start index fields of the stored command.
 
 ========================================= ============ ==============
 Storage                                   Bits         Count
 ========================================= ============ ==============
-Channel state                             365          16
-Command slot                              229          16
+Channel state                             264          16
+Command slot                              148          16
+Start index                               64           16
 Rate and align slots                      200          16
 Mailbox                                   318          16
-Latch record                              160          16
-Lane pipeline and accumulators            about 1,210  4
+Latch record and its run flag             161          16
+Lane pipeline and accumulators            about 1,070  4
 Frame registers                           about 100    1
 ========================================= ============ ==============
 
-That is about 27,000 flops, nearly all of them per channel. A generic Yosys synthesis of the full
-unit (``synth -flatten``, no cell library) gives 128,190 cells, 24,863 of them flops, because
-constant and unused bits are removed. The unit has not been placed or timed in the IHP SG13G2 flow.
-The command slots and mailboxes could move into two-port RAM if area becomes tight, because each is
-written and read at most once per frame.
+That is about 23,000 flops, nearly all of them per channel. ``make synth-unit UNIT=mrl_corr`` maps
+the unit to 136,751 cells with 22,751 flops and meets setup after buffering. The section Correlator
+alone of Synthesis and timing compares these figures with those of the design before the area cuts.
+The unit has not been placed. The mailboxes and the latch bank stay in flops because their read
+ports are combinational, and the command slots because every channel applies its slot in the same
+strobe cycle.
 
 Verification
 ------------
