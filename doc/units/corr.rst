@@ -40,7 +40,10 @@ An assertion checks that a tagged command in the slot always matches the channel
 The start index is kept in its own register beside the slot rather than in the slot and again in
 the channel state. A command that is taken while the channel will be idle when the slot applies
 writes it, and no other command does. An armed channel therefore keeps its start index while later
-commands pass through the slot, and a start is always applied with its own index.
+commands pass through the slot, and a start is always applied with its own index. While the channel
+is idle and its slot is empty, the register also follows the command input in every cycle. Its
+compares reach the mode and the tag, and this keeps them known in a gate-level run that starts
+from X, without a reset on the 64 bits.
 
 Reset clears only the control fields of a channel (mode, tag, armed, running, restart, bit sync,
 profile and spacing with their pending flags) and the valid flags of the slots and the mailbox. The

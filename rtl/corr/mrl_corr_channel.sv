@@ -128,13 +128,11 @@ module mrl_corr_channel
 
   // Keep the start index apart from the slot
   // An armed channel compares it at every frame start while later commands pass through the slot,
-  // so only a command that finds the channel idle when it applies may replace it. It is reset
-  // because its compares reach the mode and the tag, and an unknown index would make them unknown
-  // in a gate-level run from X.
+  // so only a command that finds the channel idle when it applies may replace it. An idle channel
+  // with an empty slot follows the command input instead of a reset. Its compares reach the mode and
+  // the tag, and this keeps them known in a gate-level run from X at no gate cost.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_index_r <= '0;
-    end else if (cmd_accept && state_cmd.mode == MODE_IDLE) begin
+    if (state_cmd.mode == MODE_IDLE && (cmd_accept || !cmd_valid_r)) begin
       start_index_r <= incoming.start_index;
     end
   end
