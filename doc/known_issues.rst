@@ -113,7 +113,7 @@ Missed or unmeasured targets
        which removes that combinational path. Detailed routing was stopped in its first pass for lack
        of time.
    * - ``pnr.mrl_corr``
-     - Not laid out. At 136,751 cells alone (``make synth-unit UNIT=mrl_corr``) it is far above the
+     - Not laid out. At 137,555 cells alone (``make synth-unit UNIT=mrl_corr``) it is far above the
        40,000 cells that one layout run takes, and no reduced-size build of the unit exists.
    * - ``pnr.mrl_loop``
      - Not laid out. At about 65,000 cells with its state in SRAM it is above the 40,000 cells that

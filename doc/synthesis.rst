@@ -420,16 +420,16 @@ gives only the modules that were read.
      - After
    * - Cells, every module of ``mrl_corr``
      - 155,931
-     - 136,751
+     - 137,555
    * - Cells of ``mrl_corr`` itself
      - 21,454
      - 21,645
    * - Cells of one ``mrl_corr_channel``
      - 5,260 to 5,459
-     - 4,260 to 4,408
+     - 4,301 to 4,495
    * - Cells of one ``mrl_corr_lane``
      - 12,157 to 12,433
-     - 11,275 to 11,481
+     - 11,160 to 11,481
    * - Flops (``sg13g2_dfrbpq_1``), every module
      - not kept
      - 22,751
@@ -438,7 +438,7 @@ gives only the modules that were read.
      - 2,687, 996 and 1,032
    * - Worst setup slack, as mapped
      - 3.147 ns
-     - 2.662 ns
+     - 2.386 ns
    * - Worst setup slack after buffering
      - 3.379 ns
      - 2.849 ns
@@ -450,13 +450,15 @@ gives only the modules that were read.
      - 0
    * - Flow synthesis time
      - 335 s
-     - 381 s
+     - 587 s
 
 The largest single cut comes from the reset. The channel state and the rate and align slots were reset as
 a whole, and a synchronous reset costs a gate on every flop. Only their control fields are reset now
 (the Frame section of the Correlator unit description gives the reasoning). The other cuts remove
 stored copies and move work that runs only in a channel's slot into its lane. The start
-index is held once beside the command slot instead of in the slot and in the channel state. The
+index is held once beside the command slot instead of in the slot and in the channel state, and it
+follows the command input while the channel is idle, which keeps it known without a reset. A run of
+``make synth-unit UNIT=mrl_corr`` with a reset on the start index instead gave 142,885 cells. The
 first ms and the bit count of a dump are derived at the dump instead of stored. The tags of both
 update sources are compared before the source is picked, which takes the data multiplexer out of the
 load enables. In the lanes, finished sums are tested against the channel's tag with one bit, the
@@ -470,6 +472,7 @@ mailbox read ports. Both ports are combinational from the channel select. As map
 endpoint of the second run is the registered apply-index compare of the rate slot in each lane
 (``rate_due_r``). Nearly half of the cells of ``mrl_corr`` itself are buffers that the mapping puts
 behind the latch bank and mailbox flops, which drive the read multiplexers.
+
 One unit alone
 --------------
 

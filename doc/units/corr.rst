@@ -42,8 +42,8 @@ the channel state. A command that is taken while the channel will be idle when t
 writes it, and no other command does. An armed channel therefore keeps its start index while later
 commands pass through the slot, and a start is always applied with its own index. While the channel
 is idle and its slot is empty, the register also follows the command input in every cycle. Its
-compares reach the mode and the tag, and this keeps them known in a gate-level run that starts
-from X, without a reset on the 64 bits.
+compares reach the mode and the tag, so they stay known in a gate-level run that starts from X,
+without a reset on the 64 bits.
 
 Reset clears only the control fields of a channel (mode, tag, armed, running, restart, bit sync,
 profile and spacing with their pending flags) and the valid flags of the slots and the mailbox. The
@@ -140,7 +140,7 @@ Frame registers                           about 100    1
 ========================================= ============ ==============
 
 That is about 23,000 flops, nearly all of them per channel. ``make synth-unit UNIT=mrl_corr`` maps
-the unit to 136,751 cells with 22,751 flops and meets setup after buffering. The section Correlator
+the unit to 137,555 cells with 22,751 flops and meets setup after buffering. The section Correlator
 alone of Synthesis and timing compares these figures with those of the design before the area cuts.
 The unit has not been placed. The mailboxes and the latch bank stay in flops because their read
 ports are combinational, and the command slots because every channel applies its slot in the same
