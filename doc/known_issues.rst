@@ -117,8 +117,8 @@ Missed or unmeasured targets
        which removes that combinational path. Detailed routing was stopped in its first pass for lack
        of time.
    * - ``pnr.mrl_corr``
-     - Not laid out. At about 160,000 cells it is far above the 40,000 cells that one layout run takes,
-       and no reduced-size build of the unit exists.
+     - Not laid out. At 137,555 cells alone (``make synth-unit UNIT=mrl_corr``) it is far above the
+       40,000 cells that one layout run takes, and no reduced-size build of the unit exists.
    * - ``pnr.mrl_loop``
      - Not laid out. At about 42,000 cells (``make synth-unit UNIT=mrl_loop``) it is above the 40,000
        cells that one layout run takes, and no reduced-size build of the unit exists.

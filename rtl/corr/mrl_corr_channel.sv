@@ -27,7 +27,6 @@ module mrl_corr_channel
     input  logic          i_meta_write,
     input  dump_meta_t    i_meta,
     input  logic          i_sums_write,
-    input  run_tag_t      i_sums_tag,
     input  sums_t         i_sums,
     input  logic          i_pop,
     output ch_state_t     o_state,
@@ -43,43 +42,48 @@ module mrl_corr_channel
 
   localparam channel_t CHANNEL = CHANNEL_W'(CHANNEL_INDEX);
 
-  ch_state_t                  state_r;
-  ch_state_t                  state_nxt;
-  ch_state_t                  state_cmd;
-  logic                       cmd_valid_r;
-  rate_slot_t                 rate_r;
-  rate_slot_t                 rate_nxt;
-  align_slot_t                align_r;
-  align_slot_t                align_nxt;
-  dump_meta_t                 meta_r;
-  sums_t                      sums_r;
-  logic                       pending_r;
-  logic                       pending_nxt;
-  logic                       late_start_r;
-  logic        [         9:0] start_g1;
-  logic        [         9:0] start_g2;
-  logic        [WINDOW_W-1:0] start_window;
-  logic                       went_idle_r;
+  ch_state_t                    state_r;
+  ch_state_t                    state_nxt;
+  ch_state_t                    state_cmd;
+  logic                         cmd_valid_r;
+  rate_slot_t                   rate_r;
+  rate_slot_t                   rate_nxt;
+  align_slot_t                  align_r;
+  align_slot_t                  align_nxt;
+  dump_meta_t                   meta_r;
+  sums_t                        sums_r;
+  logic                         pending_r;
+  logic                         pending_nxt;
+  logic                         late_start_r;
+  logic          [         9:0] start_g1;
+  logic          [         9:0] start_g2;
+  logic          [WINDOW_W-1:0] start_window;
+  logic                         went_idle_r;
 
-  run_tag_t                   current_tag;
-  logic                       fw_current;
-  logic                       ffe_current;
-  logic                       fw_hit;
-  logic                       ffe_hit;
-  logic                       incoming_valid;
-  ch_cmd_t                    incoming;
-  logic                       cmd_accept;
-  logic                       cmd_apply;
-  logic                       apply_idle;
-  logic                       apply_late;
-  logic                       loop_hit;
-  logic                       ffe_upd_hit;
-  logic                       upd_accept;
+  run_tag_t                     current_tag;
+  logic                         fw_current;
+  logic                         ffe_current;
+  logic                         fw_hit;
+  logic                         ffe_hit;
+  logic                         incoming_valid;
+  ch_cmd_t                      incoming;
+  logic                         cmd_accept;
+  logic                         cmd_apply;
+  sample_index_t                start_index_r;
+  logic                         apply_idle;
+  logic                         apply_late;
+  logic                         loop_hit;
+  logic                         ffe_upd_hit;
+  logic                         loop_upd_current;
+  logic                         ffe_upd_current;
+  logic                         upd_accept;
+  logic                         rate_load;
+  logic                         align_load;
 
   // The channel field is decoded before the command and the update are stored.
   /* verilator lint_off UNUSEDSIGNAL */
-  ch_cmd_t                    cmd_r;
-  ch_upd_t                    upd;
+  ch_cmd_t                      cmd_r;
+  ch_upd_t                      upd;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Drop tagged commands of an earlier run
@@ -122,6 +126,17 @@ module mrl_corr_channel
     end
   end
 
+  // Keep the start index apart from the slot
+  // An armed channel compares it at every frame start while later commands pass through the slot,
+  // so only a command that finds the channel idle when it applies may replace it. An idle channel
+  // with an empty slot follows the command input instead of a reset. Its compares reach the mode and
+  // the tag, and this keeps them known in a gate-level run from X at no gate cost.
+  always_ff @(posedge i_clk) begin
+    if (state_cmd.mode == MODE_IDLE && (cmd_accept || !cmd_valid_r)) begin
+      start_index_r <= incoming.start_index;
+    end
+  end
+
   assign o_cmd_busy = cmd_valid_r;
 
   // Apply the slot at the frame start
@@ -129,7 +144,7 @@ module mrl_corr_channel
   assign apply_idle = cmd_apply && cmd_r.op == CMD_IDLE;
   assign apply_late = cmd_apply && cmd_r.op == CMD_START && state_r.mode == MODE_IDLE
                       && (cmd_r.mode == MODE_ACQUIRE || cmd_r.mode == MODE_TRACK)
-                      && cmd_r.start_index < i_frame_index;
+                      && start_index_r < i_frame_index;
 
   always_comb begin
     state_cmd = state_r;
@@ -140,7 +155,7 @@ module mrl_corr_channel
           state_cmd.tag     = state_r.tag + 1'b1;
           state_cmd.armed   = 1'b0;
           state_cmd.running = 1'b0;
-          state_cmd.fresh   = 1'b0;
+          state_cmd.restart = 1'b0;
         end
         CMD_START: begin
           if (state_r.mode == MODE_IDLE
@@ -149,8 +164,7 @@ module mrl_corr_channel
             state_cmd.tag             = state_r.tag + 1'b1;
             state_cmd.armed           = 1'b1;
             state_cmd.running         = 1'b0;
-            state_cmd.fresh           = 1'b1;
-            state_cmd.start_index     = cmd_r.start_index;
+            state_cmd.restart         = 1'b1;
             state_cmd.chip            = '0;
             state_cmd.code_phase      = cmd_r.code_phase;
             state_cmd.code_step       = cmd_r.code_step;
@@ -166,15 +180,13 @@ module mrl_corr_channel
             state_cmd.profile_pending = 1'b0;
             state_cmd.profile_next    = cmd_r.profile;
             state_cmd.dump_ms         = '0;
-            state_cmd.dump_first_ms   = '0;
-            state_cmd.dump_first_bit  = '0;
 
             // Late start returns to idle with a second tag step
-            if (cmd_r.start_index < i_frame_index) begin
-              state_cmd.mode  = MODE_IDLE;
-              state_cmd.tag   = state_r.tag + RUN_TAG_W'(2);
+            if (start_index_r < i_frame_index) begin
+              state_cmd.mode = MODE_IDLE;
+              state_cmd.tag = state_r.tag + RUN_TAG_W'(2);
               state_cmd.armed = 1'b0;
-              state_cmd.fresh = 1'b0;
+              state_cmd.restart = 1'b0;
             end
           end
         end
@@ -206,7 +218,7 @@ module mrl_corr_channel
     end
 
     // Start an armed channel on its own sample
-    if (state_cmd.armed && state_cmd.start_index == i_frame_index) begin
+    if (state_cmd.armed && start_index_r == i_frame_index) begin
       state_cmd.armed   = 1'b0;
       state_cmd.running = 1'b1;
     end
@@ -239,19 +251,37 @@ module mrl_corr_channel
     end
   end
 
+  // Reset only the control fields
+  // The counters, phases and steps of a channel are loaded by every start before a visit reads
+  // them, and an idle channel shows none of them, so they skip the reset to save its gates.
   always_ff @(posedge i_clk) begin
+    state_r <= state_nxt;
     if (!i_rst_n) begin
-      state_r <= '0;
-    end else begin
-      state_r <= state_nxt;
+      state_r.mode            <= MODE_IDLE;
+      state_r.tag             <= '0;
+      state_r.armed           <= 1'b0;
+      state_r.running         <= 1'b0;
+      state_r.restart         <= 1'b0;
+      state_r.bit_synced      <= 1'b0;
+      state_r.spacing         <= SPACING_HALF;
+      state_r.spacing_pending <= 1'b0;
+      state_r.profile         <= '0;
+      state_r.profile_pending <= 1'b0;
     end
   end
 
   // Take scheduled updates with the current tag
-  assign loop_hit    = i_loop_upd_valid && i_loop_upd.channel == CHANNEL;
+  assign loop_hit = i_loop_upd_valid && i_loop_upd.channel == CHANNEL;
   assign ffe_upd_hit = i_ffe_upd_valid && i_ffe_upd.channel == CHANNEL;
-  assign upd         = ffe_upd_hit ? i_ffe_upd : i_loop_upd;
-  assign upd_accept  = (loop_hit || ffe_upd_hit) && state_r.running && upd.tag == state_r.tag;
+  assign upd = ffe_upd_hit ? i_ffe_upd : i_loop_upd;
+
+  // Compare both tags before the pick, so the load enables do not wait for the data multiplexer
+  assign loop_upd_current = i_loop_upd.tag == state_r.tag;
+  assign ffe_upd_current = i_ffe_upd.tag == state_r.tag;
+  assign upd_accept = state_r.running
+                      && (ffe_upd_hit ? ffe_upd_current : loop_hit && loop_upd_current);
+  assign rate_load = upd_accept && (upd.kind == UPD_RATES || upd.kind == UPD_TRACK);
+  assign align_load = upd_accept && upd.kind == UPD_ALIGN;
 
   always_comb begin
     rate_nxt  = rate_r;
@@ -262,14 +292,14 @@ module mrl_corr_channel
     if (i_align_taken) begin
       align_nxt.valid = 1'b0;
     end
-    if (upd_accept && (upd.kind == UPD_RATES || upd.kind == UPD_TRACK)) begin
+    if (rate_load) begin
       rate_nxt.valid        = 1'b1;
       rate_nxt.track        = upd.kind == UPD_TRACK;
       rate_nxt.apply_index  = upd.apply_index;
       rate_nxt.code_step    = upd.code_step;
       rate_nxt.carrier_step = upd.carrier_step;
     end
-    if (upd_accept && upd.kind == UPD_ALIGN) begin
+    if (align_load) begin
       align_nxt.valid       = 1'b1;
       align_nxt.apply_index = upd.apply_index;
       align_nxt.ms_offset   = upd.ms_offset;
@@ -281,12 +311,11 @@ module mrl_corr_channel
   end
 
   always_ff @(posedge i_clk) begin
+    rate_r  <= rate_nxt;
+    align_r <= align_nxt;
     if (!i_rst_n) begin
-      rate_r  <= '0;
-      align_r <= '0;
-    end else begin
-      rate_r  <= rate_nxt;
-      align_r <= align_nxt;
+      rate_r.valid  <= 1'b0;
+      align_r.valid <= 1'b0;
     end
   end
 
@@ -296,7 +325,7 @@ module mrl_corr_channel
     if (i_pop) begin
       pending_nxt = 1'b0;
     end
-    if (i_sums_write && i_sums_tag == state_r.tag) begin
+    if (i_sums_write) begin
       pending_nxt = 1'b1;
     end
     if (apply_idle) begin
@@ -316,7 +345,7 @@ module mrl_corr_channel
     if (i_meta_write) begin
       meta_r <= i_meta;
     end
-    if (i_sums_write && i_sums_tag == state_r.tag) begin
+    if (i_sums_write) begin
       sums_r <= i_sums;
     end
   end
@@ -339,8 +368,8 @@ module mrl_corr_channel
     o_mbox.ql           = sums_r.ql;
   end
 
-  assign o_rate_loaded  = upd_accept && (upd.kind == UPD_RATES || upd.kind == UPD_TRACK);
-  assign o_align_loaded = upd_accept && upd.kind == UPD_ALIGN;
+  assign o_rate_loaded  = rate_load;
+  assign o_align_loaded = align_load;
   assign o_mbox_pending = pending_r;
   assign o_state        = state_r;
   assign o_rate         = rate_r;

@@ -9,6 +9,7 @@ package mrl_corr_pkg;
   localparam int WEIGHT_W = 7;
   localparam int WIPE_W = 6;
   localparam int PRODUCT_W = WIPE_W + REPLICA_W - 1;
+  localparam int CROSS_W = NCO_W - REPLICA_FRAC_SHIFT + 1;
   localparam logic [NCO_W-1:0] HALF_STEP = 32'h0800_0000;
 
   // Running state of one channel
@@ -17,8 +18,7 @@ package mrl_corr_pkg;
     run_tag_t                          tag;
     logic                              armed;
     logic                              running;
-    logic                              fresh;
-    sample_index_t                     start_index;
+    logic                              restart;
     logic [CHIP_W-1:0]                 chip;
     logic [NCO_W-1:0]                  code_phase;
     logic [NCO_W-1:0]                  code_step;
@@ -37,8 +37,6 @@ package mrl_corr_pkg;
     logic                              profile_pending;
     logic [PROFILE_W-1:0]              profile_next;
     logic [DUMP_MS_W-1:0]              dump_ms;
-    logic [MS_IN_BIT_W-1:0]            dump_first_ms;
-    logic [BIT_COUNT_W-1:0]            dump_first_bit;
   } ch_state_t;
 
   // Scheduled rate change (UPD_RATES or UPD_TRACK)
