@@ -212,8 +212,9 @@ fixed at its cause unless the last column says it is open.
    * - The slow-corner clock-to-output of the 1,024-word and larger SRAM macros (7.3 to 9 ns) left no
        time for logic after them.
      - medium
-     - The FFT delay lines and the snapshot reader register the RAM output before any logic.
-     - ``make synth``
+     - The FFT delay lines register the RAM output before any logic, and ``mrl_fe`` registers the
+       snapshot read data before it leaves the unit.
+     - ``make synth``, ``make synth-unit UNIT=mrl_fe``
    * - An INIT_COMMIT written a few cycles after its START was tagged with the old run, so the new run
        started its loops from a zero carrier step.
      - high

@@ -94,13 +94,14 @@ Missed or unmeasured targets
        (its three wide multipliers and compare could share the decision stage's multiplier) and the
        correlator's 24,923 flops (channel state, latch bank and mailboxes).
    * - ``pnr.mrl_fe``
-     - Routed with no DRC or antenna violation, but setup is not met at the slow corner on the 64
-       ``o_snap_rd_data`` outputs (−1.715 ns). The snapshot read data leaves the unit straight from
-       the SRAM, whose clock-to-output time at the slow corner is 9.0 ns, so with the 3.666 ns output
-       budget no layout can meet it. The read data must be registered in ``mrl_fe`` or taken into a
-       flop by its reader with no logic in between. Hold also misses by 0.010 ns at the slow corner
-       at two address pins of the 512x64 macro. It had 0.314 ns after global route, so the hold
-       repair of the flow, which ends before detailed routing, left too little margin there.
+     - Not laid out since the read data register was added. The last layout routed with no DRC or
+       antenna violation, but setup was not met at the slow corner on the 64 ``o_snap_rd_data``
+       outputs (−1.715 ns), because the read data left the unit straight from the SRAM (9.0 ns
+       clock-to-output at the slow corner against the 3.666 ns output budget). ``mrl_fe`` now
+       registers the word, with a read latency of two cycles. Hold also missed by 0.010 ns at the
+       slow corner at two address pins of the 512x64 macro. It had 0.314 ns after global route, so
+       the hold repair of the flow, which ends before detailed routing, left too little margin
+       there, and the register does not change that.
    * - ``pnr.mrl_time``
      - Setup is not met at the slow corner at 11 endpoints after global route (worst −1.76 ns, from
        ``i_bb_valid`` to ``o_reg_error``). The register port decides a refusal combinationally from

@@ -32,7 +32,7 @@ Port                      Dir   Type or width    Description
 ``i_snap_read_granted``   in    1                The snapshot belongs to ``mrl_acq``
 ``o_snap_rd_en``          out   1                Snapshot read
 ``o_snap_rd_addr``        out   12               Snapshot word address
-``i_snap_rd_data``        in    64               Word read in the previous cycle
+``i_snap_rd_data``        in    64               Word read two cycles before
 ``i_result_prn``          in    5                PRN index (PRN minus one) of the register read port
 ``o_result``              out   ``acq_result_t`` Entry of ``i_result_prn`` in the previous cycle
 ``i_ffe_result_prn``      in    5                PRN index of the handover read port

@@ -33,7 +33,7 @@ Port                     Dir   Width Description
 ``o_snap_read_granted``  out   1     the reader owns the RAM
 ``i_snap_rd_en``         in    1     read enable, honoured only while granted
 ``i_snap_rd_addr``       in    12    word address, 0 to 2559
-``o_snap_rd_data``       out   64    read word, one cycle after ``i_snap_rd_en``
+``o_snap_rd_data``       out   64    read word, two cycles after ``i_snap_rd_en``, from a register
 ======================== ===== ===== ==============================================================
 
 The strobe spacing rule is the one given for the sample port. ``o_sample_accept`` or
@@ -171,5 +171,8 @@ falls in the cycle after the lock falls. When a request and a rising lock meet i
 request is refused and the lock is granted.
 
 A read with ``i_snap_rd_en`` high and address a in cycle u returns word a in ``o_snap_rd_data`` in
-cycle u + 1. ``o_snap_rd_data`` keeps its value until the next read. A read while the grant is low is
+cycle u + 2. Reads may be made in consecutive cycles, and the words then follow in the same order
+one cycle apart. ``o_snap_rd_data`` is driven by a register and changes only in cycle u + 2 of a
+read, so it keeps its value until the word of the next read replaces it. The word of a read made
+while granted is delivered even if the lock falls in between. A read while the grant is low is
 ignored. A read of an address above 2559, or without the grant, is a fault of the reader.

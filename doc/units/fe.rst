@@ -18,7 +18,7 @@ Module                 Contents
 ``mrl_fe_mixer``       strobe spacing check, decode, 32-bit IF NCO, mixer and saturation
 ``mrl_fe_resampler``   phase accumulator, I and Q sums, rounding and clipping
 ``mrl_fe_snap_ctrl``   request check, start detection, word packing, write address, read grant
-``mrl_fe_snap_ram``    2048 × 64 and 512 × 64 single-port RAMs with the read multiplexer
+``mrl_fe_snap_ram``    2048 × 64 and 512 × 64 single-port RAMs, read multiplexer and read register
 ====================== ==========================================================================
 
 Sample path
@@ -70,9 +70,12 @@ Snapshot RAM
 Words 0 to 2047 are placed in a 2048 × 64 RAM and words 2048 to 2559 in a 512 × 64 RAM, selected
 by address bit 11. A register remembers which RAM was read last and drives the output multiplexer.
 
-The 2048 × 64 macro needs about 9.0 ns from clock to output at the slow corner, so only about
-3 ns of the 12.2 ns cycle remain after the multiplexer. You must register ``o_snap_rd_data`` in
-``mrl_acq`` before any logic. The 512 × 64 macro needs about 6.4 ns.
+The multiplexer output is registered in the cycle after a read, and ``o_snap_rd_data`` comes from
+that register, two cycles after the read. The 2048 × 64 macro needs about 9.0 ns from clock to
+output at the slow corner, so a word that left the unit straight from the macro could not meet the
+3.666 ns output budget. The register loads only after a read, so the word holds between reads. Note
+that ``mrl_acq`` may use the word in logic at once, because it already comes from a flop. The
+512 × 64 macro needs about 6.4 ns.
 
 Assertions
 ----------
@@ -101,6 +104,7 @@ Assertion                  Module                 Checks
 ``a_read_granted``         ``mrl_fe_snap_ctrl``   ``mrl_acq`` reads only while granted
 ``a_read_range``           ``mrl_fe_snap_ctrl``   ``mrl_acq`` reads below word 2560
 ``a_addr_range``           ``mrl_fe_snap_ram``    RAM address below 2560
+``a_rdata_hold``           ``mrl_fe_snap_ram``    read data changes only two cycles after a read
 ``a_latency``              ``mrl_fe``             every baseband strobe has its accepted strobe
 ``a_latency_forward``      ``mrl_fe``             every accepted strobe gives a baseband strobe
 ``a_index_step``           ``mrl_fe``             ``i_bb_index`` advances by one per sample

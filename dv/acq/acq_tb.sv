@@ -35,6 +35,8 @@ module acq_tb;
   logic snap_rd_en;
   logic [11:0] snap_rd_addr;
   logic [63:0] snap_rd_data;
+  logic [63:0] snap_word;
+  logic snap_read_d;
   logic [PRN_W-1:0] result_prn;
   acq_result_t result;
   logic [PRN_W-1:0] ffe_result_prn;
@@ -112,6 +114,7 @@ module acq_tb;
       snap_done <= 1'b0;
       done_next <= 1'b0;
       snap_running <= 1'b0;
+      snap_read_d <= 1'b0;
     end else begin
       snap_refused <= 1'b0;
       snap_done <= done_next;
@@ -163,8 +166,14 @@ module acq_tb;
           $display("acq: snapshot read at address %0d without grant (granted %0b)", snap_rd_addr,
                    snap_read_granted);
         end else if (scene != null) begin
-          snap_rd_data <= scene.snapshot.words[snap_rd_addr];
+          snap_word <= scene.snapshot.words[snap_rd_addr];
         end
+      end
+
+      // Present the word two cycles after its read, as the front end does
+      snap_read_d <= snap_rd_en;
+      if (snap_read_d) begin
+        snap_rd_data <= snap_word;
       end
       if (snap_capture && snap_read_granted) begin
         ownership_errors++;

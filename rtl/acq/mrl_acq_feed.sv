@@ -69,10 +69,10 @@ module mrl_acq_feed
   logic                                       promote;
   logic        [      DEPTH_W:0]              reserved_r;
   logic                                       code_load_block;
-  logic                                       replica_r;
+  logic        [            1:0]              replica_r;
   logic                                       replica_ready;
   logic        [           63:0]              replica_word;
-  logic        [           63:0]              replica_word_r;
+  logic        [           63:0]              replica_word_r      [    2];
   logic                                       code_queued_r;
 
   // Read pipeline
@@ -83,7 +83,7 @@ module mrl_acq_feed
   logic        [       PIPE-1:0]              stage_last_group_r;
   acq_tag_t                                   stage_tag_r         [ PIPE];
   logic        [    PHASE_W-1:0]              phase_base_r;
-  logic        [           63:0]              word_r;
+  logic        [           63:0]              word;
   logic        [            3:0]              lane_phase_r        [LANES];
   logic signed [    WIPED_W-1:0]              wiped_i_r           [LANES];
   logic signed [    WIPED_W-1:0]              wiped_q_r           [LANES];
@@ -244,11 +244,13 @@ module mrl_acq_feed
     end
   end
 
-  // Register the word and the phase of lane 0
+  // Register the phase of lane 0
   always_ff @(posedge i_clk) begin
     phase_base_r <= group_phase_r + fold_phase_r;
-    word_r <= replica_r ? replica_word_r : i_snap_rd_data;
   end
+
+  // Take the word two cycles after its read, where the front end presents it from a register
+  assign word = replica_r[1] ? replica_word_r[1] : i_snap_rd_data;
 
   // Form the phase index of each lane
   always_ff @(posedge i_clk) begin
@@ -261,20 +263,20 @@ module mrl_acq_feed
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       wiped_i_r[lane] <= WIPED_W'(snap_i(
-          word_r, 3'(lane)
+          word, 3'(lane)
       ) * wipe_cos(
           lane_phase_r[lane]
       )) + WIPED_W'(snap_q(
-          word_r, 3'(lane)
+          word, 3'(lane)
       ) * wipe_sin(
           lane_phase_r[lane]
       ));
       wiped_q_r[lane] <= WIPED_W'(snap_q(
-          word_r, 3'(lane)
+          word, 3'(lane)
       ) * wipe_cos(
           lane_phase_r[lane]
       )) - WIPED_W'(snap_i(
-          word_r, 3'(lane)
+          word, 3'(lane)
       ) * wipe_sin(
           lane_phase_r[lane]
       ));
@@ -368,9 +370,11 @@ module mrl_acq_feed
       .o_word (replica_word)
   );
 
+  // Delay the replica word as far as a snapshot word
   always_ff @(posedge i_clk) begin
-    replica_r <= read_fire && active_tag_r.replica;
-    replica_word_r <= replica_word;
+    replica_r <= {replica_r[0], read_fire && active_tag_r.replica};
+    replica_word_r[0] <= replica_word;
+    replica_word_r[1] <= replica_word_r[0];
   end
 
   mrl_acq_code_gen u_code_gen (
