@@ -486,8 +486,8 @@ at one entry per cycle next to the logic that uses it.
      - Bits
      - Use
    * - Fold queue of ``mrl_acq_feed`` (I and Q)
-     - 2 × 4 × 8 × 14 = 896
-     - Four groups of eight folded points ahead of the forward engine
+     - 2 × 4 × 8 × 13 = 832
+     - Four groups of eight points, folded in place, ahead of the forward engine
    * - Tag line of ``mrl_acq_power``
      - 5 × 79 = 395
      - Tag of each accumulator pipeline stage
@@ -497,9 +497,9 @@ at one entry per cycle next to the logic that uses it.
    * - Peak list of ``mrl_acq_peak``
      - 6 × 44 = 264
      - Sorted list compared with every power point
-   * - Read stage tags of ``mrl_acq_feed``
-     - 3 × 79 = 237
-     - Tag of each snapshot read stage
+   * - Job tags of ``mrl_acq_feed``
+     - 2 × 101 = 202
+     - Tag of each promoted job until its first point leaves the feeder
    * - Kept entries of ``mrl_acq_results``
      - 4 × 251 + 32
      - Register, handover and peek entries, the peek output register and the issue frequency

@@ -38,12 +38,26 @@ Data path
 ---------
 
 The feeder reads the snapshot group by group. A group is 8 points (one snapshot word), and for a
-coherent time of T ms it takes T reads, one per folded millisecond. The 8 lanes wipe their
-samples with a 16-phase table and add them into 8 fold registers, and the finished group goes into
-a four-entry queue that feeds the forward engine at one point per cycle. For T up to 8 the reads
-keep ahead of the engine. For T = 10 the engine stalls 2 cycles in every 10, which its
-valid-driven stages allow. The wipe phase of every lane is formed from three 39-bit running sums
-(group, fold and lane offset), so no multiplier is needed per sample.
+coherent time of T ms it takes T reads, one per folded millisecond. The word arrives two cycles
+after its read from the register at the output of ``mrl_fe`` and is wiped in that cycle. The 8
+lanes add their wiped samples into the queue entry that the group reserved with its first read.
+That entry holds no finished group while the fold runs, so the fold needs no registers of its own.
+A four-entry queue feeds the forward engine at one point per cycle. For T up to 8 the reads keep
+ahead of the engine. For T = 10 the engine stalls 2 cycles in every 10, which its valid-driven
+stages allow.
+
+The wipe phase of lane 0 is a 39-bit running sum, stepped by 2,048 samples per fold and by 8
+samples per group. A second sum, 4 samples ahead, serves lanes 4 to 7, and each lane adds 0, 1, 2
+or 3 steps to one of the two, so no multiplier is needed per sample. The wipe makes use of the
+symmetry of the table, because a quarter turn of the phase turns the product by −j. Each sample is
+split into sign and magnitude (the snapshot never holds −8), turned by the upper two phase bits,
+and its 3-bit magnitudes are multiplied by the first-quadrant values 30, 26, 17 and 6. The wiped
+values need 10 bits (at most ±301) and the folds 13 bits (at most ±3,010 at T = 10).
+
+The tag of a job is kept from its promotion until its first point leaves the feeder, in a
+two-entry queue, and the groups carry only their first, last and code flags. Two entries suffice,
+because a cell job has 256 groups and the queue holds four, so only a queued code job and the job
+promoted after it can both wait for their first point. ``a_job_bound`` checks this.
 
 A replica cell of the cross-correlation check goes through the same path. The feeder then skips
 the snapshot read and takes a word of eight ±1 replica samples from ``mrl_acq_replica_gen``, which
@@ -219,6 +233,12 @@ size. A random regression of 18 runs over T, N (including long integrations on o
 step, span, PRNs, phase 2 and the check matched the Python model for every datapath value and
 every result entry. A long search with phase 2 ran 18 captures (3 for the cell, 12 for phase 2 and
 3 for the new measurement), and the entry took the start index of the last measurement.
+The feeder was last restructured for area (tags per job instead of per group, folds in the queue,
+two phase sums and the quadrant-turned wipe). A scratch testbench (not in the repository) ran the
+feeder before and after that change side by side, with the snapshot word given one cycle later to
+the new one. Over 5 seeds, each with 8 runs of 24 random jobs (cell, code and replica jobs with
+random frequency, block and seek) at T = 1, 2, 5 and 10 ms, every snapshot read, every job
+handshake, every forward point and the tag at every first point matched cycle for cycle.
 The unit bench (``make test-acq``) compares every result entry with its reference model. The
 check's tests (``acq.strong_xcorr``, ``acq.strong_with_weak``, their 1 ms variants and
 ``acq.cold_timing_check``) match it in every entry, and ``acq.exact_random`` runs the check with

@@ -39,7 +39,7 @@ package mrl_acq_pkg;
 
   // Datapath scaling
   localparam int DATA_W = 16;
-  localparam int FOLD_W = 14;
+  localparam int FOLD_W = 13;
   localparam int CODE_AMPLITUDE = 16383;
   localparam int SHIFT_W = 4;
   localparam int PRODUCT_SHIFT = 3;
