@@ -471,6 +471,37 @@ has been registered since, and no endpoint of ``mrl_acq`` is now under 1.222 ns 
 The worst endpoint is ``u_feed/pending_tag_r``. Hold at the macro inputs fails by up to 0.728 ns
 before clock tree synthesis in both runs, as in the full design.
 
+Snapshot read register
+----------------------
+
+Two runs of ``make synth-unit UNIT=mrl_fe`` on 20 December 2026 compare the front end before and
+after the register on the snapshot read data. Before it, the word went from the SRAM through the
+bank multiplexer straight to ``o_snap_rd_data``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 20
+
+   * - Figure
+     - Before
+     - After
+   * - Cells, every module of ``mrl_fe`` (macros counted as cells)
+     - 3,735
+     - 4,056
+   * - Flops (``sg13g2_dfrbpq_1``)
+     - 374
+     - 439
+   * - Worst setup slack after buffering
+     - −0.622 ns
+     - 2.707 ns
+   * - Failing setup endpoints after buffering
+     - 64 (``o_snap_rd_data``)
+     - 0
+
+After the change the worst endpoint is the read data register itself, fed by the 2048 × 64 macro
+through the bank multiplexer. The figures have no wire delay, and the layout of the unit has not
+been run again (see the known issues).
+
 Flop arrays
 -----------
 

@@ -133,7 +133,8 @@ Carrier wipe and fold
 
 Block j (0 to N − 1) of a cell covers snapshot samples s = j·T·2048 + m for m = 0 to T·2048 − 1.
 Snapshot sample s is the 4+4-bit value (x_i, x_q) at bits 8(s mod 8) + 7 to 8(s mod 8) of word
-⌊s/8⌋, as given in the snapshot format of the front end.
+⌊s/8⌋, as given in the snapshot format of the front end. The front end never writes −8 into
+either part, and ``mrl_acq`` relies on it.
 
 The wipe phase is a 39-bit value that restarts at zero with every block. With F the cell frequency
 sign-extended to 39 bits, the phase step is inc = (1023·F) mod 2^39, and sample m of the block has

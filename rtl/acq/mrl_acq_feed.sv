@@ -553,6 +553,16 @@ module mrl_acq_feed
   a_read_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_snap_rd_en |-> 32'(o_snap_rd_addr) < SNAP_WORDS);
+
+  // The magnitude split of the wipe has no room for -8
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_sample_range
+    a_sample_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r[1] |-> snap_i(
+        word, 3'(lane)
+    ) != -4'sd8 && snap_q(
+        word, 3'(lane)
+    ) != -4'sd8);
+  end
 `endif
 
 endmodule
