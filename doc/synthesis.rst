@@ -502,6 +502,69 @@ After the change the worst endpoint is the read data register itself, fed by the
 through the bank multiplexer. The figures have no wire delay, and the layout of the unit has not
 been run again (see the known issues).
 
+Acquisition feeder
+------------------
+
+``mrl_acq_feed`` was cut by sharing and narrowing, with its snapshot reads, job handshake and
+forward points unchanged cycle for cycle (see the acquisition unit chapter). Two runs of
+``make synth-acq`` on 20 December 2026, both on 8 cores shared with other jobs, give the figures
+below. The first used the sources before the snapshot read register and the cut, the second the
+sources after both. The feeder figures are its local cells, without ``mrl_acq_replica_gen``
+(714 cells in both runs), which the flow keeps as a module of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 20
+
+   * - Figure
+     - Before
+     - After
+   * - Cells of ``mrl_acq_feed``
+     - 23,409
+     - 14,746
+   * - Flops of ``mrl_acq_feed`` (``sg13g2_dfrbpq_1``)
+     - 3,100
+     - 1,885
+   * - Cell area of ``mrl_acq_feed``
+     - 0.365 mm²
+     - 0.233 mm²
+   * - Cells, every module of ``mrl_acq`` (macros counted as cells)
+     - 254,893
+     - 246,109
+   * - Flops of ``mrl_acq``
+     - 24,511
+     - 23,296
+   * - Worst setup slack after buffering
+     - 2.973 ns
+     - 2.973 ns
+   * - Failing setup endpoints after buffering
+     - 0
+     - 0
+   * - Setup endpoints under 1.222 ns after buffering
+     - 0
+     - 0
+   * - Flow synthesis time
+     - 48 min 21 s
+     - 50 min 0 s
+
+The cut has four parts:
+
+* The tag of a job (101 bits) is kept from its promotion until its first point leaves, in a
+  two-entry queue, instead of in every read stage and queue entry.
+* Each group is folded in the queue entry it has reserved, so the separate fold registers are gone.
+* The lane phases come from two 39-bit sums and 0 to 3 steps, instead of eight stored lane offsets
+  and a pending copy of them.
+* The wipe works on magnitudes turned by the phase quadrant, with products of 3 by 5 bits, and the
+  wiped values and folds are narrowed to the 10 and 13 bits they need.
+
+Scratch runs of the flow's synthesis step on the feeder alone (a configuration outside the
+repository) put most of the saving in the wipe. The feeder fell from 23,146 to 18,500 cells with
+the tags, lane phases and widths, to 17,707 with the quadrant turn on signed products, to 15,457
+with the magnitude products and one phase sum in place of two, and to 14,780 with the folds in the
+queue. The worst endpoints of ``mrl_acq`` are the same result outputs (``o_result``) in both runs.
+No endpoint is under 1.222 ns after buffering in either run, including the wipe, which now starts
+at the ``i_snap_rd_data`` input with its 3.666 ns input budget.
+
 Flop arrays
 -----------
 
