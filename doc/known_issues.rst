@@ -94,14 +94,13 @@ Missed or unmeasured targets
        (its three wide multipliers and compare could share the decision stage's multiplier) and the
        correlator's 24,923 flops (channel state, latch bank and mailboxes).
    * - ``pnr.mrl_fe``
-     - Not laid out since the read data register was added. The last layout routed with no DRC or
-       antenna violation, but setup was not met at the slow corner on the 64 ``o_snap_rd_data``
-       outputs (−1.715 ns), because the read data left the unit straight from the SRAM (9.0 ns
-       clock-to-output at the slow corner against the 3.666 ns output budget). ``mrl_fe`` now
-       registers the word, with a read latency of two cycles. Hold also missed by 0.010 ns at the
-       slow corner at two address pins of the 512x64 macro. It had 0.314 ns after global route, so
-       the hold repair of the flow, which ends before detailed routing, left too little margin
-       there, and the register does not change that.
+     - ``make pnr UNIT=mrl_fe`` on 20 December 2026, with the read data register, routed with no
+       DRC or antenna violation and met setup at both corners (1.857 ns slow, 4.296 ns fast), so the
+       −1.715 ns of the earlier run on the 64 ``o_snap_rd_data`` outputs is gone. Hold still misses
+       after the final stage, by 0.122 ns at the slow corner (total −0.827 ns) and 0.017 ns at the
+       fast corner, at address pins of the 512x64 macro fed from ``u_snap_ctrl/write_addr_r``. The
+       earlier run missed by 0.010 ns at the same kind of pin. The hold repair of the flow ends
+       before detailed routing, so it leaves too little margin at these macro pins.
    * - ``pnr.mrl_time``
      - Setup is not met at the slow corner at 11 endpoints after global route (worst −1.76 ns, from
        ``i_bb_valid`` to ``o_reg_error``). The register port decides a refusal combinationally from

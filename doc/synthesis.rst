@@ -499,8 +499,8 @@ bank multiplexer straight to ``o_snap_rd_data``.
      - 0
 
 After the change the worst endpoint is the read data register itself, fed by the 2048 × 64 macro
-through the bank multiplexer. The figures have no wire delay, and the layout of the unit has not
-been run again (see the known issues).
+through the bank multiplexer. The figures have no wire delay. The layout of the unit with the
+register meets setup and still misses hold at macro pins (see the known issues).
 
 Acquisition feeder
 ------------------
