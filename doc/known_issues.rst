@@ -97,9 +97,10 @@ Missed or unmeasured targets
      - ``make pnr UNIT=mrl_fe`` on 20 December 2026, with the read data register, routed with no
        DRC or antenna violation and met setup at both corners (1.857 ns slow, 4.296 ns fast), so the
        −1.715 ns of the earlier run on the 64 ``o_snap_rd_data`` outputs is gone. Hold still misses
-       after the final stage, by 0.122 ns at the slow corner (total −0.827 ns) and 0.017 ns at the
-       fast corner, at address pins of the 512x64 macro fed from ``u_snap_ctrl/write_addr_r``. The
-       earlier run missed by 0.010 ns at the same kind of pin. The hold repair of the flow ends
+       after the final stage, by 0.122 ns at the slow corner (total −0.827 ns, worst at an address
+       pin of the 512x64 macro fed from ``u_snap_ctrl/write_addr_r``) and by 0.017 ns at the fast
+       corner, whose endpoints were not read from the reports. The earlier run missed by 0.010 ns
+       at the same kind of pin. The hold repair of the flow ends
        before detailed routing, so it leaves too little margin at these macro pins.
    * - ``pnr.mrl_time``
      - Setup is not met at the slow corner at 11 endpoints after global route (worst −1.76 ns, from
