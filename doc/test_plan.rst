@@ -213,8 +213,9 @@ Tests
        rising edge on ``o_pps`` in the cycle the model gives, and the counts must agree
      - R6
    * - handover_cmd_refusal
-     - PRN 1 is searched in one 1,000 Hz bin around its Doppler with phase 2 enabled, then handed
-       over to channel 3. While ``HO_CH_STATUS.STATE`` is not 0, START, RATES, PROFILE and SPACING
+     - PRN 1 is searched in one 1,000 Hz bin around its Doppler with four non-coherent sums and
+       phase 2 enabled, then handed over to channel 3. One 1 ms sum at 45 dB-Hz failed the ratio
+       test in one of eight scenes (seed 5 alone), on the current and the earlier RTL alike. While ``HO_CH_STATUS.STATE`` is not 0, START, RATES, PROFILE and SPACING
        to the channel must be refused with PSLVERR and leave the handover running. IDLE must be
        accepted and leave the state 0 with outcome CANCELLED. Visit and dump checks are off in this
        test because the model does not follow a channel started by the handover unit

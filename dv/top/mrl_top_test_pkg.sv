@@ -1895,15 +1895,17 @@ package mrl_top_test_pkg;
       check_visits = 0;
       check_dumps = 0;
 
-      // Search PRN 1 in one bin centred on its Doppler
+      // Search PRN 1 in one bin centred on its Doppler, with four non-coherent sums because one
+      // 1 ms sum at 45 dB-Hz misses the ratio test in some scenes (seed 5 alone)
       write_reg("ACQ_PRN_MASK", 1);
       write_reg("ACQ_CONFIG", regs.put_field("ACQ_CONFIG_DOPPLER_STEP", 2) |
+                regs.put_field("ACQ_CONFIG_NONCOHERENT_MINUS_ONE", 3) |
                 regs.put_field("ACQ_CONFIG_REFINE_ENABLE", 1));
       write_reg("ACQ_CENTER", 32'($rtoi(rf.satellites[0].doppler_hz * 4294967296.0 / SAMPLE_RATE_HZ)));
       write_reg("ACQ_DETECT", regs.put_field("ACQ_DETECT_DETECT_RATIO", 48));
       write_reg("ACQ_CONTROL", regs.put_field("ACQ_CONTROL_START", 1));
       $display("[%0d] search of PRN 1 at %0.0f Hz started", now(), rf.satellites[0].doppler_hz);
-      limit = now() + 400_000;
+      limit = now() + 1_000_000;
       do begin
         wait_cycles(500);
         read_reg("ACQ_STATUS", data);
