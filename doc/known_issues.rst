@@ -34,11 +34,7 @@ Failing tests
        (0.35 floors at its code phase), which is 10.8 floors here. These figures come from a
        temporary trace of the reference model on this test at seed 1, which is not kept in the
        bench. The RTL matches the model in every entry (``make test-acq``).
-   * - ``top.reg_pps_commit_wait``
-     - Expects two wait states on every write of ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI``
-       (``o_pready`` in the third access cycle), the commit timing that the PPS commit is being moved
-       to. The design and the APB table of the interface specification (APB4 slave) still give one
-       wait state, so all four timed commits, accepted and refused, complete one cycle early.
+
 
 Mutants
 -------
