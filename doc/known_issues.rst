@@ -114,24 +114,33 @@ Missed or unmeasured targets
        which removes that combinational path. Detailed routing was stopped in its first pass for lack
        of time.
    * - ``pnr.mrl_corr``
-     - Not laid out. At 137,555 cells alone (``make synth-unit UNIT=mrl_corr``) it is far above the
-       40,000 cells that one layout run takes, and no reduced-size build of the unit exists.
+     - Not laid out alone, for lack of time. It is 137,555 cells (``make synth-unit UNIT=mrl_corr``).
    * - ``pnr.mrl_loop``
-     - Not laid out. At about 42,000 cells (``make synth-unit UNIT=mrl_loop``) it is above the 40,000
-       cells that one layout run takes, and no reduced-size build of the unit exists.
+     - Not laid out alone, for lack of time. It is about 42,000 cells
+       (``make synth-unit UNIT=mrl_loop``).
    * - ``pnr.mrl_acq``
-     - Not laid out. With both FFT engines it has about 338,000 cells, and no reduced-size build of
-       the unit exists.
+     - Not laid out alone, for lack of time. With both FFT engines and the check it is about 203,000
+       cells in the full ``make synth``.
    * - ``pnr.mrl_fft``
-     - Not laid out. It has its own file list, so ``make pnr UNIT=mrl_fft`` builds it, but the run
-       was not made for lack of time.
+     - Not laid out alone. ``make pnr UNIT=mrl_fft`` was queued behind the handover unit on
+       20 December 2026 and had not started when these figures were written.
    * - ``pnr.mrl_ffe``
-     - Not laid out. With its working sums in SRAM the unit is about 30,000 cells
-       (``make synth-unit UNIT=mrl_ffe``), so ``make pnr UNIT=mrl_ffe`` can lay it out whole, but
-       the run was not made for lack of time.
+     - ``make pnr UNIT=mrl_ffe`` was started on 20 December 2026 on the unit as it stood before its
+       working sums moved to SRAM (about 45,000 cells). It passed placement, clock tree synthesis
+       and global route. After global route setup misses at the slow corner by 1.345 ns (total
+       −5.431 ns) and meets the fast corner (2.314 ns), and hold is met at both corners (0.488 ns slow,
+       0.158 ns fast). The failing paths are the stale check from ``i_bb_index`` that has since been
+       taken off that path (``make synth-unit UNIT=mrl_ffe`` now has 0.803 ns after buffering).
+       Detailed routing was still in its first pass with about 36,000 violations when these figures
+       were written. The unit as shipped (about 30,000 cells with one macro) has not been laid out.
    * - ``pnr.mrl_top``
-     - The whole design is not laid out. It is about 564,000 cells, so a release lays it out unit
-       by unit, and no top-level run joins the units.
+     - ``make pnr UNIT=mrl_top`` (the whole design, from the top file list) was started on
+       20 December 2026 on the sources as they stood before the last area cuts (563,766 cells in its
+       own synthesis step, 1,859 s). The floorplan took 1,301 s and made a die of 5.64 mm by 5.64 mm
+       at 40% utilization. After the floorplan the slow corner had −0.023 ns of setup slack and
+       −0.728 ns of hold slack, and the fast corner 3.669 ns and −0.273 ns. Global placement took
+       about 1 h 45 min on 2 cores, and the run was still in the placement stage when these figures
+       were written, so no placed, clock tree or routed timing of the whole design exists.
    * - CI time
      - ``taskset -c 0,1 bash .ci/run`` took 3,008 s (50 minutes) on 2 cores, under the 60 minutes
        that CI must fit on such a machine but over the requirements' aim of half an hour. Other jobs
@@ -194,7 +203,7 @@ Weaknesses and untested paths
        run.
    * - File size
      - Three files hold more than about 600 lines of logic, counted without blank and comment lines:
-       ``mrl_acq_xcorr.sv`` (807), ``mrl_acq_ctrl.sv`` (715) and ``mrl_csr.sv`` (659). They are not
+       ``mrl_acq_xcorr.sv`` (793), ``mrl_acq_ctrl.sv`` (715) and ``mrl_csr.sv`` (659). They are not
        split yet.
    * - Yosys state-machine pass
      - Turned off in synthesis because Yosys 0.69 crashes in it on this design, so state registers keep

@@ -1,11 +1,13 @@
 Layout
 ======
 
-The layout runs the stock OpenROAD flow on IHP SG13G2, platform ``ihp-sg13g2``, one unit at a time.
-The whole design synthesizes to far more than the 40,000 cells that a layout run can take here, so
-every unit is laid out alone with its own ports as the block boundary. All units share one
-configuration (``syn/pnr/config.mk``) and the synthesis constraints (``syn/constraint.sdc``). Only
-the top module name and the file list change with the unit.
+The layout runs the stock OpenROAD flow on IHP SG13G2, platform ``ihp-sg13g2``, one unit at a time
+or on the whole design. Every unit is laid out alone with its own ports as the block boundary, and
+the whole design (``UNIT=mrl_top``) from the top file list. All runs share one configuration
+(``syn/pnr/config.mk``) and the synthesis constraints (``syn/constraint.sdc``). Only the top module
+name and the file list change with the unit. A run of the whole design takes hours on 2 cores
+(about 31 minutes of synthesis, 22 minutes of floorplan and 1 h 45 min of global placement in the
+one run made so far), so you should start it in the background.
 
 Running a unit
 --------------
@@ -345,9 +347,38 @@ The setup misses that remain after clock tree synthesis are listed as known issu
 on a path from a unit input or a macro output to a unit output, where the port budgets leave
 4.887 ns or less.
 
+Later runs
+----------
+
+Three more runs were made on 20 December 2026 after the table above, each with ``NUM_CORES=2``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Unit
+     - Sources
+     - Outcome
+   * - ``mrl_fe``
+     - with the snapshot read data register
+     - Routed with no DRC or antenna violation. Setup met at both corners (1.857 ns slow, 4.296 ns
+       fast). Hold missed by 0.122 ns at the slow corner (total −0.827 ns, at an address pin of the
+       512x64 macro) and by 0.017 ns at the fast corner. 5,660 cells, 41.1 % utilization, 3.870 mW
+       slow and 6.290 mW fast.
+   * - ``mrl_ffe``
+     - before the working sums moved to SRAM (about 45,000 cells, no macro)
+     - Placement 427 s, clock tree 285 s, global route 2,795 s. After global route setup −1.345 ns
+       slow and 2.314 ns fast, hold 0.488 ns slow and 0.158 ns fast. Detailed routing was in its
+       first pass with about 36,000 violations when this was written.
+   * - ``mrl_top``
+     - the whole design before the last area cuts (563,766 cells, 30 macros)
+     - Synthesis 1,859 s, floorplan 1,301 s, die 5.64 mm square. After the floorplan setup −0.023 ns
+       slow and 3.669 ns fast, hold −0.728 ns slow and −0.273 ns fast. Global placement took about
+       1 h 45 min, and the run was still placing when this was written.
+
 What was not run
 ----------------
 
-The other units (``mrl_corr``, ``mrl_loop``, ``mrl_acq``, ``mrl_fft``, ``mrl_ffe``) and the whole
-design were not laid out. KLayout DRC and LVS, the gate-level test of the netlist, and the reset
+``mrl_corr``, ``mrl_loop``, ``mrl_acq`` and ``mrl_fft`` were not laid out alone, and the whole
+design has no placed, clock tree or routed timing. KLayout DRC and LVS, the gate-level test of the netlist, and the reset
 check of the netlist in Icarus were not run on any unit.
