@@ -79,20 +79,17 @@ Missed or unmeasured targets
        32 PRNs detected is not measured. The figures are from ``make test-acq`` at seed 1. A run of this test alone gives slightly different ones,
        because the capture start index depends on the tests before it.
    * - Timing at 81.84 MHz, slow corner
-     - Missed at one endpoint. ``make synth`` on the shipped sources gives −0.745 ns after
-       pre-placement buffering from ``u_time.u_pps/pps_horizon_r`` to ``o_pslverr``, the refusal of a
-       PPS commit decided in its completing cycle. Every other endpoint has more than 1.222 ns. The
-       same sources without the candidate-cell check gave +0.135 ns on this path. The cut (judge the
-       commit one cycle earlier and register the refusal) moves the guard rule by one cycle and is
-       not made. No placed timing of the whole design exists.
+     - Missed at one endpoint after a second attempt. ``make synth`` on the shipped sources gives
+       −0.266 ns after pre-placement buffering from ``u_time.u_pps/pps_horizon_r`` to ``o_pslverr``,
+       the refusal of a PPS commit decided in its completing cycle (−0.745 ns in the run before the
+       last area cuts). Every other endpoint has more than 1.222 ns. The best figure came from a
+       time unit that judged the commit over two wait states and registered the refusal: 1.485 ns
+       on that path in a full ``make synth``, with no endpoint under the margin. It is not shipped,
+       because its PPS schedule proofs could not be decided (Synthesis and timing, Open timing
+       issue). No placed timing of the whole design exists.
    * - Area
-     - Missed, first attempt. ``make synth`` gives 563,766 cells and 67,320 flops against the target
-       of 520,000 cells. The units are ``u_acq`` 251,827 cells (with both FFTs and the
-       cross-correlation check, which alone adds about 48,000 cells), ``u_corr`` 155,674, ``u_loop``
-       64,318, ``u_ffe`` 45,030, ``u_time`` 23,513, ``u_csr`` 16,577 and ``u_fe`` 3,167. The same
-       sources without the candidate-cell check gave 515,570 cells. The next cuts are the check
-       (its three wide multipliers and compare could share the decision stage's multiplier) and the
-       correlator's 24,923 flops (channel state, latch bank and mailboxes).
+     - Met. ``make synth`` gives 461,547 cells and 57,575 flops against the target of 520,000 cells,
+       with the flow's default ``SYNTH_MEMORY_MAX_BITS`` and no flop array over 4,096 bits.
    * - ``pnr.mrl_fe``
      - ``make pnr UNIT=mrl_fe`` on 20 December 2026, with the read data register, routed with no
        DRC or antenna violation and met setup at both corners (1.857 ns slow, 4.296 ns fast), so the

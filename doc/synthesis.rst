@@ -120,8 +120,8 @@ Measured figures
 ----------------
 
 The figures below come from one call of ``make synth`` on the shipped sources, run on 20 December
-2026 from 14:38 UTC. The flow's synthesis step took 1,579 s of wall time on 8 cores shared with other
-jobs, the netlist timing about 1 min and the buffered timing about 4 min.
+2026 from 19:07 UTC. The flow's synthesis step took 1,167 s of wall time on 6 cores shared with
+other jobs, and the whole target 1,406 s.
 
 Cells by unit (local cells of every module under each top-level instance, macros excluded), summed
 from the per-module statistics in ``build/synth/synth_stat.txt``:
@@ -135,48 +135,48 @@ from the per-module statistics in ``build/synth/synth_stat.txt``:
      - Flops
      - Cell area (mm²)
    * - ``u_acq`` (with both FFTs and the cross-correlation check)
-     - 251,827
-     - 23,657
-     - 3.553
+     - 203,074
+     - 20,196
+     - 2.919
    * - ``u_corr``
-     - 155,674
-     - 24,923
-     - 2.796
+     - 138,404
+     - 22,751
+     - 2.508
    * - ``u_loop``
-     - 64,318
-     - 7,349
-     - 1.006
+     - 41,676
+     - 6,086
+     - 0.725
    * - ``u_ffe``
-     - 45,030
-     - 5,145
-     - 0.648
+     - 31,245
+     - 2,231
+     - 0.392
    * - ``u_time``
-     - 23,513
+     - 23,643
      - 1,897
-     - 0.294
+     - 0.297
    * - ``u_csr``
-     - 16,577
+     - 16,336
      - 3,038
-     - 0.299
+     - 0.298
    * - ``u_fe``
      - 3,167
      - 339
      - 0.044
    * - ``mrl_top`` and small modules
-     - 3,570
-     - 972
-     - 0.085
+     - 3,909
+     - 1,037
+     - 0.090
    * - Total
-     - 563,676
-     - 67,320
-     - 8.725
+     - 461,454
+     - 57,575
+     - 7.273
 
-The 30 SRAM macros add 4.052 mm², so the design takes 12.78 mm² before placement. The flow counts
-563,766 cells, which includes the 90 cells of the macro wrappers. The area target is 520,000 cells,
-so the design is 43,766 cells over it (see the known issues). An earlier run, before the twiddle
-tables, the loop channel state and the result table were reduced, gave 744,084 cells and 80,278
-flops. A run of the same sources without the candidate-cell cross-correlation check gave 515,570
-cells and 61,774 flops.
+The 31 SRAM macros add 4.103 mm², so the design takes 11.38 mm² before placement. The flow counts
+461,547 cells, which includes the 93 cells of the macro wrappers, against the area target of
+520,000 cells. ``mrl_fe`` and ``mrl_fe_snap_ram`` are below the flow's keep size, so the cells of
+the snapshot read register are counted under ``mrl_top``. The run before the last area cuts gave
+563,766 cells and 67,320 flops, and an earlier run, before the twiddle tables, the loop channel
+state and the result table were reduced, gave 744,084 cells and 80,278 flops.
 
 SRAM macros:
 
@@ -202,6 +202,9 @@ SRAM macros:
    * - ``RM_IHPSG13_1P_256x48_c2_bm_bist``
      - 1
      - loop channel state
+   * - ``RM_IHPSG13_1P_64x64_c2_bm_bist``
+     - 1
+     - handover working sums
    * - ``RM_IHPSG13_2P_1024x32_c2_bm_bist``
      - 4
      - FFT delay lines, non-coherent accumulator
@@ -225,11 +228,11 @@ Slow corner timing:
      - As mapped
      - After ``repair_design -pre_placement``
    * - Worst setup slack
-     - −0.625 ns
-     - −0.745 ns
+     - −0.121 ns
+     - −0.266 ns
    * - Total negative setup slack
-     - −0.625 ns
-     - −0.745 ns
+     - −0.121 ns
+     - −0.266 ns
    * - Failing setup endpoints
      - 1
      - 1
@@ -238,34 +241,32 @@ Slow corner timing:
      - 1
    * - Worst hold slack
      - −0.728 ns
-     -
+     - −0.728 ns
    * - Instances
-     - 563,766
-     - 615,939
+     - 461,547
+     - 505,643
 
-After buffering, every setup endpoint but one has more than 1.222 ns of slack. The one that fails
-is listed below. Hold at the macro inputs fails by up to 0.728 ns before clock tree synthesis (for example
-``A_DIN`` of the ``u_acq.u_spectrum`` code RAM), as explained above.
+After buffering, every setup endpoint but one has more than the 1.222 ns margin (10% of the
+period). Hold at the macro inputs fails by up to 0.728 ns before clock tree synthesis, as explained
+above, and is left to the hold repair of the layout.
 
-Open timing issues
-------------------
+Open timing issue
+-----------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 42 40
+The one failing endpoint is ``o_pslverr``, reached from ``u_time.u_pps/pps_horizon_r`` (−0.266 ns
+after buffering). The commit check of a ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI`` write compares the
+new target with the guard horizon in the completing cycle and selects the refusal, which leaves
+through ``o_pslverr`` with no register. The earlier run gave −0.745 ns on the same path, so the
+figure moves with the mapping of the rest of the design.
 
-   * - Path
-     - Logic
-     - Suggested cut
-   * - ``u_time.u_pps/pps_horizon_r`` to ``o_pslverr`` (−0.745 ns after buffering)
-     - The commit check of a ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI`` write compares the new target
-       with the cycle count in the completing cycle and selects the refusal, which leaves through
-       ``o_pslverr`` with no register. The path gets the 8.55 ns before the output budget. The same
-       sources without the candidate-cell check gave +0.135 ns after buffering, so the margin
-       depends on how the netlist is mapped.
-     - Judge the commit in the first access cycle, register the refusal and give the commit a second
-       wait state. This moves the guard rule by one cycle, so the specification, the model and the
-       PPS proof change with it.
+The cut was built and measured. The commit took two wait states, its refusal was judged in the
+second access cycle and registered, and the guard rule kept its completing cycle ``w``.
+``make synth-unit UNIT=mrl_time`` then gave 2.387 ns after buffering with no endpoint under
+1.222 ns, and a full ``make synth`` 1.485 ns on ``o_pslverr`` with no endpoint under the margin.
+That version is not shipped, because the k-induction of its PPS schedule proof and of the proof
+that the registered decisions equal the rules could not be decided (base cases to depth 8 passed,
+induction steps ran 20 to 35 minutes without a result with bitwuzla, yices and boolector and with
+``abc pdr``). The shipped time unit keeps its proven schedule and this endpoint.
 
 Loop engine alone
 -----------------
