@@ -113,14 +113,18 @@ Missed or unmeasured targets
    * - ``pnr.mrl_corr``
      - Not laid out alone, for lack of time. It is 137,555 cells (``make synth-unit UNIT=mrl_corr``).
    * - ``pnr.mrl_loop``
-     - Not laid out alone, for lack of time. It is about 42,000 cells
-       (``make synth-unit UNIT=mrl_loop``).
+     - ``make pnr UNIT=mrl_loop`` on the shipped sources on 20 December 2026 met setup and hold at
+       both corners through global route (setup 0.035 ns slow and 2.943 ns fast, hold 0.501 ns slow
+       and 0.143 ns fast, die 1.44 mm square). Detailed routing had not finished when these figures
+       were written, so DRC and antenna counts and the final timing are not known.
    * - ``pnr.mrl_acq``
      - Not laid out alone, for lack of time. With both FFT engines and the check it is about 203,000
        cells in the full ``make synth``.
    * - ``pnr.mrl_fft``
-     - Not laid out alone. ``make pnr UNIT=mrl_fft`` was queued behind the handover unit on
-       20 December 2026 and had not started when these figures were written.
+     - ``make pnr UNIT=mrl_fft`` on the shipped sources on 20 December 2026 met setup and hold at
+       both corners through clock tree synthesis (setup 1.700 ns slow and 5.904 ns fast, hold
+       0.223 ns slow and 0.200 ns fast, die 1.92 mm square). Global route had not finished when
+       these figures were written.
    * - ``pnr.mrl_ffe``
      - ``make pnr UNIT=mrl_ffe`` was started on 20 December 2026 on the unit as it stood before its
        working sums moved to SRAM (about 45,000 cells). It passed placement, clock tree synthesis
@@ -134,10 +138,12 @@ Missed or unmeasured targets
      - ``make pnr UNIT=mrl_top`` (the whole design, from the top file list) was started on
        20 December 2026 on the sources as they stood before the last area cuts (563,766 cells in its
        own synthesis step, 1,859 s). The floorplan took 1,301 s and made a die of 5.64 mm by 5.64 mm
-       at 40% utilization. After the floorplan the slow corner had −0.023 ns of setup slack and
-       −0.728 ns of hold slack, and the fast corner 3.669 ns and −0.273 ns. Global placement took
-       about 1 h 45 min on 2 cores, and the run was still in the placement stage when these figures
-       were written, so no placed, clock tree or routed timing of the whole design exists.
+       at 40% utilization, with −0.023 ns of setup slack at the slow corner. Placement took about
+       2 h 30 min on 2 cores. After placement the slow corner misses setup by 5.737 ns (total
+       −3,059 ns) and hold by 0.354 ns, and the fast corner has 0.458 ns of setup slack and misses
+       hold by 0.118 ns. The wires across the die make paths between units that the unit runs do
+       not see, so the whole design needs a floorplan with its units placed as regions, which was
+       not tried. Clock tree synthesis was still running when these figures were written.
    * - CI time
      - ``taskset -c 0,1 bash .ci/run`` took 3,008 s (50 minutes) on 2 cores, under the 60 minutes
        that CI must fit on such a machine but over the requirements' aim of half an hour. Other jobs

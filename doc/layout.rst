@@ -350,7 +350,7 @@ on a path from a unit input or a macro output to a unit output, where the port b
 Later runs
 ----------
 
-Three more runs were made on 20 December 2026 after the table above, each with ``NUM_CORES=2``.
+Five more runs were made on 20 December 2026 after the table above, each with ``NUM_CORES=2``.
 
 .. list-table::
    :header-rows: 1
@@ -373,12 +373,23 @@ Three more runs were made on 20 December 2026 after the table above, each with `
    * - ``mrl_top``
      - the whole design before the last area cuts (563,766 cells, 30 macros)
      - Synthesis 1,859 s, floorplan 1,301 s, die 5.64 mm square. After the floorplan setup −0.023 ns
-       slow and 3.669 ns fast, hold −0.728 ns slow and −0.273 ns fast. Global placement took about
-       1 h 45 min, and the run was still placing when this was written.
+       slow and 3.669 ns fast, hold −0.728 ns slow and −0.273 ns fast. Placement took about
+       2 h 30 min. After placement setup −5.737 ns slow (total −3,059 ns) and 0.458 ns fast, hold
+       −0.354 ns slow and −0.118 ns fast. Clock tree synthesis was running when this was written.
+   * - ``mrl_loop``
+     - shipped
+     - Placement 462 s, clock tree 148 s, global route 1,020 s, die 1.44 mm square. After global
+       route setup 0.035 ns slow and 2.943 ns fast, hold 0.501 ns slow and 0.143 ns fast. Detailed
+       routing was running when this was written.
+   * - ``mrl_fft``
+     - shipped
+     - Placement 492 s, clock tree 137 s, die 1.92 mm square. After clock tree synthesis setup
+       1.700 ns slow and 5.904 ns fast, hold 0.223 ns slow and 0.200 ns fast. Global route was
+       running when this was written.
 
 What was not run
 ----------------
 
-``mrl_corr``, ``mrl_loop``, ``mrl_acq`` and ``mrl_fft`` were not laid out alone, and the whole
-design has no placed, clock tree or routed timing. KLayout DRC and LVS, the gate-level test of the netlist, and the reset
+``mrl_corr`` and ``mrl_acq`` were not laid out alone, ``mrl_loop`` and ``mrl_fft`` were not routed
+to the end, and the whole design has no clock tree or routed timing. KLayout DRC and LVS, the gate-level test of the netlist, and the reset
 check of the netlist in Icarus were not run on any unit.

@@ -75,15 +75,15 @@ OpenROAD-flow-scripts with the IHP SG13G2 kit in `$PDK_ROOT`.
 | Command | What it does |
 |---|---|
 | `make test` | every unit and top-level bench, ending with `N passed, N failed` |
-| `make lint` | Verilator `-Wall`, slang and the Verible format check on the shipped build |
+| `make lint` | Verilator `-Wall`, slang and the Verible format check on the shipped build, and the check of the C header against the specification's register tables |
 | `make elab` | Yosys elaboration, rejecting latches, logic loops, undriven and multiply driven nets |
-| `make formal` | SymbiYosys proofs of lane-slot delivery, latch and record atomicity, snapshot, reorder and code buffer ownership, and the PPS schedule and edges |
+| `make formal` | SymbiYosys proofs of lane-slot delivery, latch and record atomicity, snapshot, reorder and code buffer ownership, the PPS schedule and edges, and the equivalence of two planted faults |
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` against their tests |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points over the benches |
 | `make test-acq-stats` | the detection, false-alarm and 1 ms x 10 search-time statistics |
 | `make synth` | synthesis of the full design and static timing at the slow corner (`make synth-unit UNIT=name` for one unit alone, `make synth-acq` for the acquisition engine) |
 | `make gate-sim` | a directed test of the synthesized netlist from X in Icarus |
-| `make pnr UNIT=mrl_fe` | layout of one unit with the stock OpenROAD flow |
+| `make pnr UNIT=mrl_fe` | layout of one unit, or of the whole design with `UNIT=mrl_top`, with the stock OpenROAD flow |
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs its packages and runs
 `make lint`, `make elab`, `make test`, `make formal` and `make mutants`, printing the time of each
@@ -100,12 +100,14 @@ figure. The known issues list every missed target and open weakness. The figures
 |---|---|---|---|
 | Measurement epochs, 16 channels | bit-exact at 1,000 random epochs | 1,000 records bit-exact, half in closed loop (`top.measure`) | `make test` |
 | 1PPS edge and residual | edge on the predicted cycle, residual within 1/16 cycle | edges on the predicted cycle, residual equal to the model in 2^-16 cycle units (`top.pps`) | `make test` |
-| Cold search, 32 PRNs x 21 bins, 1 ms, N = 1 | 40 ms after the snapshot | 35.59 ms (2,912,513 cycles), 8 PRNs detected, check off (`acq.cold_timing`); 36.67 ms with 12 satellites, 11 PRNs detected and the check on (`acq.cold_timing_check`) | `make test` |
+| Cold search, 32 PRNs x 21 bins, 1 ms, N = 1 | 40 ms after the snapshot | 35.59 ms (2,912,513 cycles), 8 PRNs detected, check off (`acq.cold_timing`); 36.69 ms with 12 satellites, 11 PRNs detected and the check on (`acq.cold_timing_check`) | `make test` |
 | Search at 1 ms x 10, 32 PRNs x 21 bins | reported | 338.3 ms (27,687,169 cycles) (`acq.search_time_10`) | `make test-acq-stats` |
 | Detection at 42 dB-Hz, 1 ms x 10 | at least 90% of 40 trials | 40 of 40 (`acq.detect_stats`) | `make test-acq-stats` |
 | False alarms on noise-only snapshots | at most 1% | 0 of 100 (`acq.false_alarm_stats`) | `make test-acq-stats` |
-| Satellite 20 dB stronger, 10 ms and 1 ms coherent | no leak reported as a PRN, the weak satellite found | leaks demoted at 10 and 1 ms (`acq.strong_xcorr`, `acq.strong_xcorr_1ms`), weak satellite found at 10 ms (`acq.strong_with_weak`) and missed at 1 ms (`acq.strong_with_weak_1ms`, listed) | `make test` |
+| Satellite 20 dB stronger, 10 ms and 1 ms coherent | no leak reported as a PRN, the weak satellite found | leaks demoted at 10 and 1 ms (`acq.strong_xcorr`, `acq.strong_xcorr_1ms`), weak satellite found at 10 ms (`acq.strong_with_weak`) and missed at 1 ms after two attempts (`acq.strong_with_weak_1ms`, listed) | `make test` |
 | Acquisition map against NumPy | agreement | peak-normalized difference 0.028 against a bound of 0.05, same peak (`acq.numpy_map`) | `make test` |
+| Register map, C header against the specification | every offset, field and reset value equal | 458 header names against 115 registers, no difference | `make lint` |
+| Register map at the top | reset values, read-back, refusals and wait states as specified | all pass (`top.reg_reset`, `top.reg_readback`, `top.reg_refusal`, `top.reg_wait_states`, `top.reg_pps_commit_wait`) | `make test` |
 | Code and carrier jitter, 35 to 45 dB-Hz, 0.5, 0.25 and 0.1 chip | within 25% of the thermal-noise formulas | carrier 1.04 to 1.09, code 0.93 to 1.05 times the formula (`loop.jitter`) | `make test` |
 | Handover frequency error at 42 dB-Hz | within 20 Hz in 95 of 100 trials | 94 of 100, RMS 9.5 Hz, missed after two attempts (`ffe.handover_rate`) | `make test` |
 | Handover at 35, 38, 40 and 45 dB-Hz | reported | 45, 88, 89 and 100 of 100 within 20 Hz (`ffe.sweep_low`, `ffe.sweep_high`) | `make test` |
@@ -115,20 +117,22 @@ figure. The known issues list every missed target and open weakness. The figures
 | FFT against NumPy, 2,048 points | within the derived bound | worst 1.93 LSB (bound 14.52), RMS 0.49 LSB (bound 1.08) (`fft.n2048_random`) | `make test` |
 | End to end, 5 satellites, 60 ms of signal | detection, handover, tracking, bit sync, data bits | all found, handover errors within 5.4 Hz, data bits scored (`e2e.cold_start`) | `make test` |
 | Line and branch coverage of the RTL | 90% | lines 98.14%, branches 95.92% with 3 listed exclusions (93.61% and 91.02% without), 22 of 22 cover points hit | `make coverage` |
-| Formal proofs | pass | 12 SymbiYosys jobs pass (k-induction proofs and reachability covers, the PPS proof reaching an edge) | `make formal` |
-| Test suite | all pass | 114 passed, 0 failed, with 2 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`) | `make test` |
-| Planted faults (30 mutants) | every one killed, at most two waived | 26 killed, 2 waived as equivalent, 2 survivors listed in the known issues (rows 7 and 19) | `make mutants` |
-| CI on 2 cores | aim of half an hour | 3,008 s (50 minutes), over the aim and inside CI's 60-minute budget for 2 cores, exit 0: lint 9 s, elab 14 s, test 1,245 s, formal 429 s, mutants 1,306 s | `taskset -c 0,1 bash .ci/run` |
-| Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 563,766 cells (over the 520,000-cell area aim, listed), 67,320 flops, 30 SRAM macros, 12.78 mm²; after pre-placement buffering one endpoint fails by 0.745 ns (PPS commit refusal to `o_pslverr`), every other has more than 1.222 ns | `make synth` |
-| Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on the `make synth` netlist, 1,265 cycles in 203 s | `make gate-sim` |
-| Layout, unit by unit | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup −1.715 ns at the slow corner on its SRAM read data outputs; `mrl_time` and `mrl_csr` through global route only; other units not laid out | `make pnr` |
+| Formal proofs | pass | 14 SymbiYosys jobs pass in 526 s on 2 cores (k-induction proofs, reachability covers, the PPS proof reaching an edge, and the equivalence miters of mutants 7 and 19) | `make formal` |
+| Test suite | all pass | 119 passed, 0 failed, with 2 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`) | `make test` |
+| Planted faults (30 mutants) | every one killed, at most two waived | MUTANTS_FIGURE | `make mutants` |
+| CI on 2 cores | aim of half an hour | CI_FIGURE | `taskset -c 0,1 bash .ci/run` |
+| Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 461,547 cells, 57,575 flops, 31 SRAM macros, 11.38 mm²; after pre-placement buffering one endpoint fails by 0.266 ns (PPS commit refusal to `o_pslverr`, listed), every other has more than 1.222 ns | `make synth` |
+| Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on the `make synth` netlist, 1,265 cycles in 191 s | `make gate-sim` |
+| Layout, unit by unit and whole | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup met, hold −0.122 ns at the slow corner (listed); `mrl_loop` through global route with setup and hold met at both corners (0.035 ns slow setup); `mrl_fft` through clock tree synthesis with both met; the whole design placed, −5.737 ns setup at the slow corner after placement (listed); other units not laid out | `make pnr` |
 
 The test, formal, mutant and CI figures come from one run of `taskset -c 0,1 bash .ci/run` from a
 clean clone of the shipped sources, before the last documentation changes, on a machine that
 other jobs loaded at the same time. The synthesis and gate-level figures come from one
-`make synth` and one `make gate-sim` on the same sources. The coverage figure comes from one
-`make coverage` run on an earlier state, before the loss-of-lock test, the registered handover port
-and the candidate-cell check were added, and the layout figures from `make pnr` runs on the units
-as they stood before the read data register and the split of the time unit. The statistical
-acquisition figures come from `make test-acq-stats` before the candidate-cell check, which those
-tests leave off.
+`make synth` and one `make gate-sim` on the same sources. The layout figures come from `make pnr`
+runs on the same day: `mrl_loop` and `mrl_fft` on the shipped sources, `mrl_fe` on the sources
+with its read data register, and the whole design on the sources before the last area cuts, with
+runs stopped at the stage named when this table was written (see the layout document, Later runs).
+The coverage figure comes from one `make coverage` run on an earlier state, before the loss-of-lock
+test, the registered handover port, the candidate-cell check and the area cuts of this release. The
+statistical acquisition figures come from `make test-acq-stats` before the candidate-cell check,
+which those tests leave off.
