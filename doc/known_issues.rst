@@ -145,12 +145,13 @@ Missed or unmeasured targets
        not see, so the whole design needs a floorplan with its units placed as regions, which was
        not tried. Clock tree synthesis was still running when these figures were written.
    * - CI time
-     - ``taskset -c 0,1 bash .ci/run`` took 3,008 s (50 minutes) on 2 cores, under the 60 minutes
-       that CI must fit on such a machine but over the requirements' aim of half an hour. Other jobs
-       loaded the machine at the same time. ``make test`` took 1,245 s, over the aim of about 15
-       minutes on 2 cores, because the top-level data-bit and loss-of-lock tests and the end-to-end
-       bench simulate tens of milliseconds of signal. ``make formal`` took 429 s and ``make mutants``
-       1,306 s. Coverage is no longer part of CI and is run by hand.
+     - ``taskset -c 0,1 bash .ci/run`` took 3,307 s (55 minutes) on 2 cores, under the 60 minutes
+       that CI must fit on such a machine but over the requirements' aim of half an hour and close to
+       the limit. Other jobs loaded the other cores at the same time. ``make test`` took 1,101 s,
+       over the aim of about 15 minutes on 2 cores, because the top-level data-bit and loss-of-lock
+       tests and the end-to-end bench simulate tens of milliseconds of signal. ``make formal`` took
+       526 s and ``make mutants`` 1,653 s, of which row 13 alone took 894 s. Coverage is not part of
+       CI and is run by hand.
 
 Weaknesses and untested paths
 -----------------------------

@@ -119,8 +119,8 @@ figure. The known issues list every missed target and open weakness. The figures
 | Line and branch coverage of the RTL | 90% | lines 98.14%, branches 95.92% with 3 listed exclusions (93.61% and 91.02% without), 22 of 22 cover points hit | `make coverage` |
 | Formal proofs | pass | 14 SymbiYosys jobs pass in 526 s on 2 cores (k-induction proofs, reachability covers, the PPS proof reaching an edge, and the equivalence miters of mutants 7 and 19) | `make formal` |
 | Test suite | all pass | 119 passed, 0 failed, with 2 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`) | `make test` |
-| Planted faults (30 mutants) | every one killed, at most two waived | MUTANTS_FIGURE | `make mutants` |
-| CI on 2 cores | aim of half an hour | CI_FIGURE | `taskset -c 0,1 bash .ci/run` |
+| Planted faults (30 mutants) | every one killed, at most two waived | 26 killed, 2 proven equivalent by `make formal` (rows 7 and 19, row 19 at a reduced FFT size, listed), 2 waived as equivalent (rows 13 and 17) | `make mutants` |
+| CI on 2 cores | aim of half an hour | 3,307 s (55 minutes), over the aim and inside CI's 60-minute budget for 2 cores, exit 0: lint 11 s, elab 11 s, test 1,101 s, formal 526 s, mutants 1,653 s | `taskset -c 0,1 bash .ci/run` |
 | Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 461,547 cells, 57,575 flops, 31 SRAM macros, 11.38 mm²; after pre-placement buffering one endpoint fails by 0.266 ns (PPS commit refusal to `o_pslverr`, listed), every other has more than 1.222 ns | `make synth` |
 | Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on the `make synth` netlist, 1,265 cycles in 191 s | `make gate-sim` |
 | Layout, unit by unit and whole | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup met, hold −0.122 ns at the slow corner (listed); `mrl_loop` through global route with setup and hold met at both corners (0.035 ns slow setup); `mrl_fft` through clock tree synthesis with both met; the whole design placed, −5.737 ns setup at the slow corner after placement (listed); other units not laid out | `make pnr` |
