@@ -1,0 +1,625 @@
+====================================================
+Time-transfer and servo core interface specification
+====================================================
+
+``mrl_tts`` keeps a time of day on the clock that it disciplines, measures that clock against a
+reference clock with a digital dual-mixer time-difference (DDMTD) phase detector, stamps link and
+pulse events, and steers the oscillator with a proportional-integral servo. It depends on no other
+block of Murrelet-GNSS. It has its own APB4 slave with a 4 KiB register map, one interrupt and its
+own file list (``rtl/mrl_tts.f``). This document gives what you see at the ports and in the
+registers, and every rule of the arithmetic that a testbench needs to predict them.
+
+The helper clock runs at f·N/(N+1), where f is the reference frequency and N = 2^k. It samples both
+the local and the reference clock. Each sampled clock becomes a beat at f/(N+1), and the time
+between the two beats' edges, counted in helper cycles, is their phase difference magnified N
+times. At 125 MHz and N = 2^14 one helper cycle is 0.49 ps of phase. The helper clock comes from a
+PLL outside the core.
+
+Ports
+=====
+
+======================= ===== ===== =================================================================
+Port                    Dir   Width Description
+======================= ===== ===== =================================================================
+``i_clk``               in    1     Core clock, the disciplined local clock, nominal 125 MHz
+``i_rst_n``             in    1     Core reset, synchronous to ``i_clk``, active low
+``i_clk_dmtd``          in    1     Helper clock, f·N/(N+1) of the reference
+``i_dmtd_rst_n``        in    1     Helper reset, synchronous to ``i_clk_dmtd``, active low
+``i_clk_ref``           in    1     Reference clock at the nominal frequency of ``i_clk``
+``i_ref_rst_n``         in    1     Reference reset, synchronous to ``i_clk_ref``, active low
+``i_psel``              in    1     APB4 select
+``i_penable``           in    1     APB4 enable
+``i_pwrite``            in    1     APB4 write
+``i_paddr``             in    12    APB4 byte address
+``i_pwdata``            in    32    APB4 write data
+``i_pstrb``             in    4     APB4 write strobes
+``i_pprot``             in    3     APB4 protection, ignored
+``o_prdata``            out   32    APB4 read data
+``o_pready``            out   1     APB4 ready
+``o_pslverr``           out   1     APB4 slave error
+``o_irq``               out   1     Interrupt, active high level
+``i_tx_mark``           in    1     Transmit mark, one-cycle strobe on ``i_clk``
+``i_rx_mark``           in    1     Receive mark, one-cycle strobe on ``i_clk_ref``
+``i_pps_in``            in    1     Reference pulse, asynchronous, rising edge
+``o_pps``               out   1     Disciplined one pulse per second
+``o_pps_fine``          out   20    Residual of the latest PPS edge in 2^-16 ns
+``o_tod_sec``           out   48    Time of day, seconds
+``o_tod_ns``            out   30    Time of day, nanoseconds
+``o_tod_valid``         out   1     Time of day has been set
+``o_dco_word``          out   24    Oscillator control word, signed
+``o_dco_valid``         out   1     Strobe, one cycle, when ``o_dco_word`` changes by an update
+======================= ===== ===== =================================================================
+
+Clocks and resets
+=================
+
+The core has three clock domains. Each reset is synchronous to its own clock and active low, and it
+may be asserted and released at any time, alone or with the others.
+
+=========== ================ ================= ======================================================
+Domain      Clock            Reset             Contents
+=========== ================ ================= ======================================================
+core        ``i_clk``        ``i_rst_n``       time of day, PPS, timestamps, servo, registers, APB
+helper      ``i_clk_dmtd``   ``i_dmtd_rst_n``  DDMTD samplers, deglitchers, edge tags, averaging
+reference   ``i_clk_ref``    ``i_ref_rst_n``   the receive-mark toggle and its reset flag
+=========== ================ ================= ======================================================
+
+``i_clk`` and ``i_clk_ref`` are also sampled as data by the first flops of the helper domain. That
+is the method, so those two paths are not timed. Their delays must be matched in layout, because a
+difference between them appears as a constant phase offset (which ``SERVO_SETPOINT`` can absorb).
+Every other crossing passes a two-flop synchronizer from ``rtl/common`` or the request and
+acknowledge handshake, which holds its data stable, so a DDMTD result crosses whole or not at all.
+
+Cycles of ``i_clk`` are numbered ``c``. "Cycle ``c``" is the time between two rising edges of
+``i_clk``. A register written by an APB access that completes in cycle ``c`` holds its new value from
+cycle ``c + 1``. An input is high in cycle ``c`` when it is sampled high at the edge that ends cycle
+``c``.
+
+A reset of one domain alone has these effects.
+
+========== ==========================================================================================
+Reset      Effect
+========== ==========================================================================================
+core       Every core register, counter, FIFO, the servo and the time of day take their reset values.
+           ``o_pready``, ``o_pps``, ``o_irq``, ``o_dco_valid`` and ``o_tod_valid`` are low while it is
+           asserted, so no APB transfer completes. ``DMTD_CTRL.ENABLE`` resets to 0, which stops the
+           helper domain within a few helper cycles. A DDMTD result in flight is dropped whole.
+helper     The DDMTD samplers, deglitchers, counters and averages restart. The core sees the lost flag
+           (``DMTD_STATUS.LOST_REF`` and ``LOST_LOCAL``) while the reset lasts and until both beats
+           have edges again, and no result is sent. A result in flight is dropped whole or delivered
+           whole, never twice.
+reference  Receive marks are ignored while the reset is asserted and for 8 reference cycles after it
+           ends. The reset itself never makes a receive stamp.
+========== ==========================================================================================
+
+After the core reset ends, the first APB access, the first mark and the first DDMTD result are
+served normally. A receive or pulse mark in the first 4 cycles after the core reset ends is ignored,
+because its synchronizers are refilling.
+
+APB4 slave
+==========
+
+The slave follows the AMBA APB4 protocol with a 12-bit byte address. Accesses must be word aligned
+(``i_paddr[1:0]`` is ignored) and every access must have a setup phase, in which the address and
+direction are registered. ``i_pprot`` is ignored.
+
+========================= =========== ==================================
+Access                    Wait states ``o_pready`` high in access cycle
+========================= =========== ==================================
+Write                     0           1st
+Read                      1           2nd
+========================= =========== ==================================
+
+A write takes effect at the end of its access cycle. A read takes its value, and makes its side
+effect (a holding register copy or a FIFO pop), in its first access cycle, and shows the value on
+``o_prdata`` in the second. ``o_prdata`` is 0 outside a completing read.
+
+``o_pslverr`` is high in the completing cycle of a refused access, and a refused access changes
+nothing, not even a read side effect. A refused read returns 0. An access is refused when:
+
+* its address is not in the register tables below,
+* it writes a register of access R,
+* it writes with ``i_pstrb`` other than ``4'b1111``,
+* it writes a value or a command that the register's description refuses.
+
+Unused bits of a register read as zero and ignore writes. A write-only register (access W) reads as
+zero without an error.
+
+Wide values are read low word first. A read of the lowest word of a wide value returns it and copies
+the rest of the value, taken in the same cycle, into holding registers, which the following words
+read. Wide values that you write (a time, an offset, a firmware error) go into shadow registers and
+take effect whole at one commit.
+
+Register map
+============
+
+================ ================ =================================================================
+Range            Region           Contents
+================ ================ =================================================================
+0x000 to 0x0FF   Global           identification, interrupts
+0x100 to 0x1FF   Time of day      increment, rate, set, step, slew, PPS
+0x200 to 0x2FF   Timestamps       FIFO, per-source delays, pulse correction
+0x300 to 0x3FF   Servo            source, actuator, gains, limits, lock and holdover
+0x400 to 0x4FF   DDMTD            configuration and latest results
+================ ================ =================================================================
+
+The C header ``include/mrl_tts_regs.h`` defines every offset below as ``MRL_TTS_<NAME>`` and every
+field as ``MRL_TTS_<NAME>_<FIELD>_MASK`` and ``_SHIFT``.
+
+Global registers
+----------------
+
+====== ============== ====== ============ ======================================================
+Offset Name           Access Reset        Description
+====== ============== ====== ============ ======================================================
+0x000  ID             R      0x4D545453   Identification ("MTTS")
+0x004  VERSION        R      0x00010000   Version 1.0
+0x008  SCRATCH        RW     0            Free for software
+0x010  INT_STATUS     RW1C   0            Interrupt status, one bit per source, write 1 to clear
+0x014  INT_ENABLE     RW     0            Interrupt enable, bits 13:0
+0x018  INT_PENDING    R      0            ``INT_STATUS & INT_ENABLE``
+====== ============== ====== ============ ======================================================
+
+An interrupt source sets its ``INT_STATUS`` bit in the cycle after its event. A set and a clear of
+the same bit in one cycle leave it set. ``o_irq`` is high while ``INT_PENDING`` is not zero.
+
+=== ================= ===================================================================
+Bit Source            Event
+=== ================= ===================================================================
+0   TS_READY          an entry was written and the FIFO level reached ``TS_CTRL.THRESHOLD``
+1   TS_OVERFLOW       an entry was dropped because the FIFO was full
+2   SERVO_STATE       the servo state changed
+3   LOCK_GAINED       the servo entered LOCKED
+4   LOCK_LOST         the servo left LOCKED
+5   HOLD_ENTERED      the servo entered HOLDOVER
+6   HOLD_LEFT         the servo left HOLDOVER
+7   REF_LOST          the DDMTD lost flag rose (either beat)
+8   HELPER_MISMATCH   the DDMTD helper-ratio mismatch flag rose
+9   PULSE_MISSING     no pulse on ``i_pps_in`` within ``SERVO_PULSE_TIMEOUT``
+10  PPS_OUT           an edge on ``o_pps``
+11  PULSE_IN          a pulse on ``i_pps_in`` was stamped
+12  SERVO_STEP        the servo stepped the time of day
+13  SLEW_DONE         a slew used up its offset
+=== ================= ===================================================================
+
+Time of day
+===========
+
+The time of day T is a 48-bit second count, a 30-bit nanosecond count and a 32-bit fraction of a
+nanosecond. T(c) is its value in cycle ``c``. Every cycle the addend A(c), in 2^-32 ns, is added and
+the nanoseconds carry into the seconds at the second length S (``TOD_SECOND``, 10^9 by default):
+
+* v = T(c).ns·2^32 + T(c).frac + A(c)
+* if v ≥ S·2^32, then T(c+1).ns·2^32 + T(c+1).frac = v − S·2^32 and T(c+1).sec = T(c).sec + 1
+  (a carry), else T(c+1) takes v and the same seconds.
+
+The addend is a register. It is loaded at the end of every cycle from the values held in that
+cycle, so a register write that completes in cycle ``c`` first changes A(c+2):
+
+* A(c+1) = I + R + Rs + s(c), where I = {``TOD_INCR_NS``, ``TOD_INCR_FRAC``}, R = ``TOD_RATE``
+  (signed), Rs = the servo output when the servo runs with the rate actuator, else 0, and s(c) is
+  the slew amount of cycle ``c`` below, all held in cycle ``c``.
+
+A is never negative (the refusals of ``TOD_INCR_NS`` and ``TOD_SLEW_RATE`` ensure it). Its sum is
+taken in 38 bits.
+
+Set, step and slew
+------------------
+
+A set or a step is written into the shadow (``TOD_SHADOW_NS``, ``TOD_SHADOW_SEC_LO``,
+``TOD_SHADOW_SEC_HI``, ``TOD_SHADOW_FRAC``) and committed by a write of ``TOD_COMMIT``. A commit that
+completes in cycle ``c`` acts on T(c+2):
+
+* set: T(c+2) = the shadow, with the fraction in bits 31:16 and bits 15:0 zero. ``o_tod_valid`` is
+  high from cycle ``c + 2`` until the next core reset.
+* step: T(c+2) = T(c+1) + A(c+1) + D, where D is the shadow read as a signed offset: seconds as a
+  48-bit two's complement number, plus nanoseconds and fraction as non-negative parts. The
+  nanoseconds are normalized into [0, S) with a carry or borrow of one second.
+
+A step from the servo carries a signed offset D in 2^-16 ns with |D| < S·2^16. If the servo strobes
+a step in cycle ``c``, T(c+2) = T(c+1) + A(c+1) + D, normalized the same way. A commit and a servo
+step that meet on one cycle are both applied, the servo step first.
+
+A slew is written as a signed 48-bit offset in 2^-16 ns (``TOD_SLEW_LO``, ``TOD_SLEW_HI``) and a rate
+(``TOD_SLEW_RATE``, the largest amount added per cycle, in 2^-32 ns), and started by a write of
+``TOD_SLEW_COMMIT.START``. A start that completes in cycle ``c`` sets the remaining offset Q to the
+offset times 2^16 in cycle ``c + 1``. In every cycle ``d`` with Q ≠ 0 the slew amount is
+s(d) = sign(Q)·min(|Q|, rate) and Q(d+1) = Q(d) − s(d). In other cycles s(d) = 0. When Q reaches 0
+the slew is done, ``TOD_STATUS.SLEW_BUSY`` falls and ``SLEW_DONE`` is raised. ``CANCEL`` sets Q to 0
+and raises nothing. Time never runs backward during a slew.
+
+PPS output
+----------
+
+``o_pps`` rises in the first cycle at or after each second boundary: in cycle ``c`` when T(c) came
+from T(c−1) through a carry of the addition above, ``PPS_CTRL.ENABLE`` was 1 in cycle ``c − 1`` and
+``o_pps`` was low in cycle ``c − 1``. It then stays high for exactly ``PPS_WIDTH`` cycles, whatever
+a set, step, slew or an enable change does in the meantime. These rules cover the special cases:
+
+* A set or a step never makes an edge, even when it moves T across a second boundary. The next edge
+  comes at the next carry.
+* A carry in the commit cycle of a step (T(c+2) in the formula above) makes no edge.
+* A carry while ``o_pps`` is still high makes no edge, and ``PPS_SKIPPED`` counts it.
+* A slew changes A, so a carry that a slew advances or delays makes its edge as usual.
+
+The residual of an edge in cycle ``c`` is how far past the boundary T(c) is: bits 3:0 of T(c).ns and
+bits 31:16 of T(c).frac, 20 bits in 2^-16 ns, saturated to 2^20 − 1 when T(c).ns ≥ 16. It appears on
+``o_pps_fine`` and in ``PPS_RESIDUAL`` from cycle ``c`` and holds until the next edge. Every edge
+raises ``PPS_OUT`` and counts in ``PPS_COUNT``.
+
+``o_tod_sec`` and ``o_tod_ns`` carry T(c).sec and T(c).ns in cycle ``c``.
+
+Time of day registers
+---------------------
+
+====== ================== ====== ============= ======================================================
+Offset Name               Access Reset         Description
+====== ================== ====== ============= ======================================================
+0x100  TOD_INCR_NS        RW     8             Bits 3:0 ``NS``, whole nanoseconds of I. 0 is refused
+0x104  TOD_INCR_FRAC      RW     0             Fraction of I in 2^-32 ns
+0x108  TOD_RATE           RW     0             Signed rate adjust R in 2^-32 ns per cycle
+0x10C  TOD_SECOND         RW     1000000000    Bits 29:0, second length S in ns. Values below 1000 or
+                                               above 1000000000 are refused
+0x110  TOD_NS             R      0             Bits 29:0 T.ns. The read copies T.sec and T.frac
+0x114  TOD_SEC_LO         R      0             Bits 31:0 of T.sec, held
+0x118  TOD_SEC_HI         R      0             Bits 15:0: bits 47:32 of T.sec, held
+0x11C  TOD_FRAC           R      0             T.frac, held
+0x120  TOD_SHADOW_NS      RW     0             Bits 29:0, shadow nanoseconds
+0x124  TOD_SHADOW_SEC_LO  RW     0             Shadow seconds, bits 31:0
+0x128  TOD_SHADOW_SEC_HI  RW     0             Bits 15:0, shadow seconds, bits 47:32
+0x12C  TOD_SHADOW_FRAC    RW     0             Bits 15:0, shadow fraction in 2^-16 ns
+0x130  TOD_COMMIT         W      0             Bit 0 ``SET``, bit 1 ``STEP``. A write with both or
+                                               neither bit set, with the shadow nanoseconds not below
+                                               S, or while a slew runs is refused
+0x134  TOD_SLEW_LO        RW     0             Slew offset in 2^-16 ns, bits 31:0
+0x138  TOD_SLEW_HI        RW     0             Bits 15:0, slew offset bits 47:32 (signed)
+0x13C  TOD_SLEW_RATE      RW     0             Slew rate in 2^-32 ns per cycle
+0x140  TOD_SLEW_COMMIT    W      0             Bit 0 ``START``, bit 1 ``CANCEL``. A start while a slew
+                                               runs, with rate 0, or with a rate above half of I, or a
+                                               write with both bits set is refused
+0x144  TOD_STATUS         R      0             Bit 0 ``VALID``, bit 1 ``SLEW_BUSY``, bit 2 ``PPS``
+                                               (level of ``o_pps``)
+0x148  TOD_SLEW_REMAIN    R      0             Remaining offset Q in 2^-16 ns (Q shifted right by 16),
+                                               saturated to signed 32 bits
+0x150  PPS_CTRL           RW     0             Bit 0 ``ENABLE``
+0x154  PPS_WIDTH          RW     12500000      Pulse width in cycles. 0 is refused
+0x158  PPS_RESIDUAL       R      0             Bits 19:0, residual of the latest edge. The read copies
+                                               the edge's seconds
+0x15C  PPS_SEC_LO         R      0             Seconds of the latest edge, bits 31:0, held
+0x160  PPS_SEC_HI         R      0             Bits 15:0, seconds of the latest edge, bits 47:32, held
+0x164  PPS_COUNT          R      0             Edges since reset, wraps
+0x168  PPS_SKIPPED        R      0             Bits 15:0, carries that made no edge because ``o_pps``
+                                               was high, saturates
+====== ================== ====== ============= ======================================================
+
+DDMTD phase detector
+====================
+
+The DDMTD is configured in the core domain by ``DMTD_CTRL``. Its fields must not change while it is
+enabled, so a write that changes ``K``, ``M`` or ``GLITCH`` while ``ENABLE`` is 1 (before or after
+the write) is refused, as is ``K`` outside 10 to 16, ``M`` above 8 or ``GLITCH`` of 0. The helper
+domain takes the enable through a synchronizer and the fields, which are stable by then, directly.
+While disabled, the helper domain holds its counters and sends nothing.
+
+Sampling and edges
+------------------
+
+Each of ``i_clk`` and ``i_clk_ref`` passes two synchronizing flops on the helper clock, which gives
+the local beat and the reference beat. A free-running 24-bit helper count h increments every helper
+cycle while enabled. A deglitcher on each beat declares a rising edge when the beat has been sampled
+high in G = ``GLITCH`` consecutive helper cycles after it was last declared low, and declares it low
+after G consecutive low samples. The edge's tag is h of the first of the G high samples. The same
+deglitcher on both beats makes its delay common, so it cancels in the difference.
+
+Phase
+-----
+
+At each reference edge, with tag t_r, the latest local edge tag t_l (declared in the same helper
+cycle or earlier) gives the wrapped phase in helper cycles,
+
+* φ_h = ((t_r − t_l + N/2) mod N) − N/2, in [−N/2, N/2),
+
+which pairs the reference edge with the nearest local edge when the clocks are syntonized. A
+positive phase means that the reference edge comes after the local edge, by φ_h·T/N, where T is the
+clock period. Phases leave the unit in 2^-16 cycle, φ = φ_h·2^(16−k).
+
+The phase is also unwrapped beat by beat. The change Δ_n = ((φ_h,n − φ_h,n−1 + N/2) mod N) − N/2 is
+added to a 48-bit running phase U, U_n = U_n−1 + Δ_n, which starts at U = φ_h with Δ = 0 on the first
+result after the DDMTD is enabled or recovers from a lost beat. Averaging and the servo see U, so
+they never see the wrap. The pull-in range is about 1/(4N) of the clock frequency (240 ppm at
+N = 2^10, 15 ppm at N = 2^14), where Δ stays within ±N/4.
+
+The average over M = 2^m results is the sum of M consecutive values of U shifted right by m
+(arithmetic), in 2^-16 cycle after the same scaling. Averaging windows are counted from the first
+result after enable or recovery, so every window holds M results of one unbroken run.
+
+Beat periods and faults
+-----------------------
+
+The unit measures both beats' periods, the difference of successive tags of each beat, saturated to
+18 bits. The reference beat's period is N exactly when the helper clock is right, so a reference
+period more than N/16 away from N sets the helper-ratio mismatch flag, and a period within N/16
+clears it. The local beat's period is N/(1 + ε(N+1)) for a local frequency offset ε, so it is only
+checked against the pull-in range: outside N − N/4 to N + N/2 it sets ``LOCAL_RANGE``, which is
+status only.
+
+A beat with no rising edge for 2N helper cycles (since its last edge, or since enable) is lost. While
+either beat is lost no result is sent and the lost flag is high. The flag falls when both beats have
+had an edge again. Each rise of the flag counts in ``DMTD_LOST_COUNT`` and raises ``REF_LOST``.
+
+Results
+-------
+
+A result is sent for every reference edge that has a local edge in the current run. It crosses to
+the core through the handshake and carries:
+
+============== ===== ==========================================================================
+Field          Width Content
+============== ===== ==========================================================================
+seq            8     result number, wraps, counted from 0 after the helper reset
+phase          16    φ, signed, 2^-16 cycle
+delta          18    Δ_n·2^(16−k), signed, 2^-16 cycle
+average_valid  1     this result closes an averaging window
+average        48    the window's average of U, signed, 2^-16 cycle
+ref_period     18    reference beat period in helper cycles
+local_period   18    local beat period in helper cycles
+mismatch       1     helper-ratio mismatch flag after this edge
+local_range    1     local period out of range
+============== ===== ==========================================================================
+
+Results arrive at the beat rate f/(N+1), one every N + 1 cycles at most. The handshake takes a few
+cycles of each clock, so results never queue. The lost and mismatch flags also reach the core as
+levels through two-flop synchronizers, so the core sees them when no result arrives.
+
+DDMTD registers
+---------------
+
+====== ================== ====== ============ ======================================================
+Offset Name               Access Reset        Description
+====== ================== ====== ============ ======================================================
+0x400  DMTD_CTRL          RW     0x0004_00A0  Bit 0 ``ENABLE``, bits 7:4 ``K`` (N = 2^K), bits 11:8
+                                              ``M`` (average over 2^M results), bits 23:16 ``GLITCH``
+0x404  DMTD_STATUS        R      0x3          Bit 0 ``LOST_REF``, bit 1 ``LOST_LOCAL``, bit 2
+                                              ``MISMATCH``, bit 3 ``LOCAL_RANGE``, bits 15:8 ``SEQ`` of
+                                              the latest result
+0x408  DMTD_PHASE         R      0            Bits 15:0, φ of the latest result (signed)
+0x40C  DMTD_DELTA         R      0            Δ of the latest result, sign-extended
+0x410  DMTD_AVERAGE_LO    R      0            Latest average, bits 31:0. The read copies bits 47:32
+0x414  DMTD_AVERAGE_HI    R      0            Bits 15:0: latest average, bits 47:32, held
+0x418  DMTD_REF_PERIOD    R      0            Bits 17:0, reference beat period of the latest result
+0x41C  DMTD_LOCAL_PERIOD  R      0            Bits 17:0, local beat period of the latest result
+0x420  DMTD_LOST_COUNT    R      0            Bits 15:0, rises of the lost flag, saturates
+====== ================== ====== ============ ======================================================
+
+``DMTD_STATUS`` bits 3:0 are the synchronized levels, so ``LOST_REF`` and ``LOST_LOCAL`` read 1 while
+the DDMTD is disabled.
+
+Timestamps
+==========
+
+Three sources are stamped: transmit marks, receive marks and pulses. Each stamp is a time of day
+with a 16-bit fraction (2^-16 ns), and a per-source delay register (signed, 2^-16 ns) is added to
+it. Additions are normalized into [0, S) with a carry or borrow of one second.
+
+Transmit stamps
+---------------
+
+A transmit mark high in cycle ``c`` is stamped T(c) with the fraction cut to its upper 16 bits, plus
+``TX_DELAY``. The stamp is exact, and its fine flag is set.
+
+Receive stamps
+--------------
+
+The true time of a receive mark is the rising edge of ``i_clk_ref`` at which ``i_rx_mark`` is
+sampled high, expressed in local time: T(c) + (t − t_c)/T·A(c), where t_c is the rising edge of
+``i_clk`` that starts cycle ``c``, the last local edge at or before the reference edge t. At that edge
+a flop on ``i_clk_ref`` toggles. The core samples the toggle through two synchronizers, one whose
+first flop is clocked by the rising edge of ``i_clk`` and one whose first flop is clocked by the
+falling edge.
+
+The position of the reference edge inside the local cycle comes from the latest DDMTD single-beat
+phase, extrapolated to the mark's cycle by the change per beat:
+
+* φ_e = φ + (Δ·a) >> k (arithmetic, 2^-16 cycle), where a is the age of the result in cycles, the
+  cycles since the result reached the core plus 8,
+
+and p = φ_e mod 1 (its low 16 bits, unsigned) is the reference edge's position after the local edge.
+When p is in [1/4, 3/4) the rising-edge synchronizer saw the toggle without ambiguity, else the
+falling-edge one did, and the stamp's cycle ``c`` follows from which one saw it. The stamp is
+T(c) + p·A(c) + ``RX_DELAY``, and its fine flag is set. It is within 1 ns of the true time.
+
+The fine flag is clear, and the stamp is T(c') + ``RX_DELAY`` with c' the cycle before the rising-edge
+synchronizer's first flop changed (within one cycle of the true time), when any of these holds: the
+DDMTD is disabled or lost, no result has arrived since it was enabled, a > 2^(k+1), or
+|(Δ·a) >> k| > 2^13 (an extrapolation of more than 1/8 cycle).
+
+Pulse stamps
+------------
+
+``i_pps_in`` is sampled by two synchronizers, one on each edge of ``i_clk``. A pulse is its rising
+edge after at least 2 cycles low. The first sampling edge that sees it high and the one before it
+bound the arrival to half a cycle. The stamp is the centre of that interval: T(c) − A(c)/4 when the
+rising edge that starts cycle ``c`` is the first to see it, T(c) + A(c)/4 when the falling edge inside
+cycle ``c`` is. Its error is at most a quarter cycle. ``PULSE_DELAY`` and the pending
+``PULSE_CORR`` are added. ``PULSE_CORR`` applies to the next pulse only and is cleared to 0 when a
+pulse uses it. Pulse stamps also go to the servo. Their fine flag is set.
+
+FIFO and sequence numbers
+-------------------------
+
+Every stamp of an enabled source (``TS_CTRL``) is written into a 16-entry FIFO. Each source numbers
+its events from 0 after reset, 8 bits, wrapping, including those dropped. A full FIFO drops the new
+entry, counts it in that source's ``TS_LOST`` field (8 bits, saturating), sets the sticky
+``TS_STATUS.OVERFLOW`` and raises ``TS_OVERFLOW``. Writing 1 to ``OVERFLOW`` clears the flag and
+every loss count. Two stamps in one cycle are written in the order transmit, receive, pulse.
+
+A read of ``TS_POP`` pops the oldest entry whole into holding registers and returns its first word.
+``TS_NS``, ``TS_SEC_LO`` and ``TS_SEC_HI`` then read the rest of that entry. A pop of an empty FIFO
+returns 0 in every word (``VALID`` clear) and is not refused.
+
+Timestamp registers
+-------------------
+
+====== ============== ====== ============ ==========================================================
+Offset Name           Access Reset        Description
+====== ============== ====== ============ ==========================================================
+0x200  TS_CTRL        RW     0x0000_0100  Bit 0 ``TX``, bit 1 ``RX``, bit 2 ``PULSE`` enables, bits
+                                          12:8 ``THRESHOLD`` (1 to 16, others refused)
+0x204  TS_STATUS      RW1C   0            Bits 4:0 ``LEVEL`` (read only), bit 8 ``OVERFLOW`` (sticky,
+                                          write 1 to clear)
+0x208  TS_POP         R      0            Pop. Bit 31 ``VALID``, bit 30 ``FINE``, bits 29:28
+                                          ``SOURCE`` (0 transmit, 1 receive, 2 pulse), bits 23:16
+                                          ``SEQ``, bits 15:0 ``FRAC``
+0x20C  TS_NS          R      0            Bits 29:0, nanoseconds of the popped entry
+0x210  TS_SEC_LO      R      0            Seconds of the popped entry, bits 31:0
+0x214  TS_SEC_HI      R      0            Bits 15:0, seconds of the popped entry, bits 47:32
+0x218  TS_LOST        R      0            Bits 7:0 transmit, 15:8 receive, 23:16 pulse loss counts
+0x21C  TX_DELAY       RW     0            Signed transmit delay, 2^-16 ns
+0x220  RX_DELAY       RW     0            Signed receive delay, 2^-16 ns
+0x224  PULSE_DELAY    RW     0            Signed pulse delay, 2^-16 ns
+0x228  PULSE_CORR     RW     0            Signed correction of the next pulse, 2^-16 ns
+====== ============== ====== ============ ==========================================================
+
+Servo
+=====
+
+The servo runs one proportional-integral loop at a time. Its measurement source is the DDMTD
+average against a setpoint, the pulse time error against the local second, or a time error that
+firmware writes. Its actuator is ``o_dco_word`` or the time-of-day rate adjust. A positive error
+means that the local clock is behind or slow and must speed up, and a positive output speeds it up.
+
+Error
+-----
+
+=========== =================== =============================================================
+Source      Update              Error e, signed 48 bits
+=========== =================== =============================================================
+DDMTD       each result with    e = G − U_avg in 2^-16 cycle, where U_avg is the result's average
+            ``average_valid``   and G is the effective target below
+pulse       each pulse stamp    x = ns·2^16 + frac of the stamp, minus S·2^16 when x ≥ S·2^15,
+                                and e = −x, in 2^-16 ns
+firmware    each write of       e = {``SERVO_FW_ERROR_HI``, ``SERVO_FW_ERROR_LO``}, in 2^-16 ns
+            ``SERVO_FW_ERROR_HI``
+=========== =================== =============================================================
+
+In DDMTD mode the first update after a start or a resume aligns the target: K = (U_avg −
+``SERVO_SETPOINT`` + 2^15) >> 16 whole cycles, the goal is ``SERVO_SETPOINT`` + K·2^16, and G = U_avg,
+so that update has e = 0. At every later update G first moves toward the goal by at most
+``SERVO_SETPOINT_SLEW`` (0 moves it all the way), then e is formed. The goal follows later writes of
+``SERVO_SETPOINT`` with the same K.
+
+Filter
+------
+
+The filter uses the error saturated to 32 bits, e_s. The gains are 16-bit signed mantissas with
+6-bit right shifts (arithmetic, rounding toward minus infinity). The integrator J holds 16 fraction
+bits below the output unit.
+
+* P = (K_p·e_s) >> s_p
+* J' = J + (K_i·e_s) >> s_i, then limited so that |J' >> 16| ≤ ``SERVO_INT_LIMIT`` (J' is set to
+  ±``SERVO_INT_LIMIT``·2^16 when it is beyond)
+* y = P + (J' >> 16)
+* if |y| ≤ ``SERVO_OUT_LIMIT`` the output is y and J takes J', else the output is ±``SERVO_OUT_LIMIT``
+  and J keeps its value (anti-windup)
+
+The output is 32 bits signed. In the DCO actuator mode ``o_dco_word`` is the output saturated to 24
+bits, and ``o_dco_valid`` is high for one cycle when it is loaded. In the rate actuator mode the
+output is the servo rate Rs in the time-of-day addend, in 2^-32 ns per cycle, and ``o_dco_word``
+holds its last value. An update's output is loaded a fixed number of cycles after its measurement,
+stated in the servo design document, and the servo takes the next update at any time after that.
+
+States
+------
+
+============ ==================================================================================
+State        Behaviour
+============ ==================================================================================
+IDLE         ``SERVO_CTRL.RUN`` is 0. The output is ``SERVO_PRESET``, J = ``SERVO_PRESET``·2^16 and
+             the holdover average H = ``SERVO_PRESET``·2^16. Updates are ignored.
+TRACK        Updates run the filter. After L (``SERVO_COUNTS.LOCK``) consecutive updates with
+             |e| ≤ ``SERVO_LOCK_THRESHOLD`` the state is LOCKED.
+LOCKED       Updates run the filter, and H = H + ((y_out·2^16 − H) >> ``SERVO_COUNTS.AVERAGE``) after
+             each. An update with |e| > ``SERVO_UNLOCK_THRESHOLD`` returns to TRACK.
+HOLDOVER     The output is H >> 16 and J is frozen. A good update is one of the selected source while
+             its fault is absent and ``SERVO_CTRL.HOLD`` is 0. After R (``SERVO_COUNTS.RESUME``)
+             consecutive good updates the state is TRACK with J = H, and the DDMTD target is
+             aligned again.
+============ ==================================================================================
+
+Writing ``RUN`` = 1 in IDLE enters TRACK with the lock count at 0. Writing ``RUN`` = 0 enters IDLE
+from any state. A fault of the selected source, or ``HOLD`` = 1, moves TRACK or LOCKED to HOLDOVER.
+The faults are:
+
+=========== ================================================================================
+Source      Fault
+=========== ================================================================================
+DDMTD       the lost or mismatch level from the DDMTD, or no result for ``SERVO_DMTD_TIMEOUT``
+            cycles
+pulse       no pulse stamp for ``SERVO_PULSE_TIMEOUT`` cycles since the last one or the start,
+            which also raises ``PULSE_MISSING`` once per gap
+firmware    no error write for ``SERVO_FW_TIMEOUT`` cycles since the last one or the start
+=========== ================================================================================
+
+A fault of a source that is not selected is shown in ``SERVO_STATE`` and changes nothing else. Every
+state change raises ``SERVO_STATE``. Entering and leaving LOCKED raise ``LOCK_GAINED`` and
+``LOCK_LOST``, entering and leaving HOLDOVER raise ``HOLD_ENTERED`` and ``HOLD_LEFT``.
+
+Step
+----
+
+In the pulse and firmware modes with ``SERVO_CTRL.STEP`` set, the first update with
+|e| > ``SERVO_STEP_THRESHOLD`` steps the time of day by D = e (when |e| < S·2^16) instead of running
+the filter, and raises ``SERVO_STEP``. No further step is made until the servo is started again. An
+error too large to step sets ``SERVO_STATE.STEP_RANGE``, uses up the step and runs the filter.
+
+Servo registers
+---------------
+
+====== ====================== ====== ============ ====================================================
+Offset Name                   Access Reset        Description
+====== ====================== ====== ============ ====================================================
+0x300  SERVO_CTRL             RW     0            Bits 1:0 ``SOURCE`` (0 DDMTD, 1 pulse, 2 firmware, 3
+                                                  refused), bit 2 ``ACTUATOR`` (0 DCO, 1 rate), bit 4
+                                                  ``RUN``, bit 5 ``HOLD``, bit 6 ``STEP``. A write that
+                                                  changes ``SOURCE`` or ``ACTUATOR`` while the state is
+                                                  not IDLE is refused
+0x304  SERVO_STATE            R      0            Bits 1:0 state (0 IDLE, 1 TRACK, 2 LOCKED, 3
+                                                  HOLDOVER), bit 8 ``DMTD_FAULT``, bit 9
+                                                  ``PULSE_FAULT``, bit 10 ``FW_FAULT``, bit 11
+                                                  ``STEP_RANGE``, bit 12 ``STEP_USED``
+0x308  SERVO_KP               RW     0            Bits 15:0 mantissa (signed), bits 21:16 shift
+0x30C  SERVO_KI               RW     0            Bits 15:0 mantissa (signed), bits 21:16 shift
+0x310  SERVO_OUT_LIMIT        RW     0x007FFFFF   Bits 30:0, output limit
+0x314  SERVO_INT_LIMIT        RW     0x007FFFFF   Bits 30:0, integrator limit in output units
+0x318  SERVO_SETPOINT         RW     0            Signed DDMTD phase setpoint, 2^-16 cycle
+0x31C  SERVO_SETPOINT_SLEW    RW     0            Largest target move per update, 2^-16 cycle
+0x320  SERVO_STEP_THRESHOLD   RW     0xFFFFFFFF   Step threshold, 2^-16 ns
+0x324  SERVO_LOCK_THRESHOLD   RW     0            Lock threshold on \|e\|
+0x328  SERVO_UNLOCK_THRESHOLD RW     0            Unlock threshold on \|e\|
+0x32C  SERVO_COUNTS           RW     0x0008_0808  Bits 7:0 ``LOCK`` L, bits 15:8 ``RESUME`` R (0 is
+                                                  refused in either), bits 19:16 ``AVERAGE`` shift
+0x330  SERVO_PRESET           RW     0            Signed output in IDLE and integrator start
+0x334  SERVO_FW_ERROR_LO      RW     0            Firmware error, bits 31:0
+0x338  SERVO_FW_ERROR_HI      RW     0            Bits 15:0, firmware error bits 47:32. The write
+                                                  makes an update, refused unless ``SOURCE`` is
+                                                  firmware
+0x33C  SERVO_FW_TIMEOUT       RW     125000000    Firmware update timeout, cycles
+0x340  SERVO_PULSE_TIMEOUT    RW     137500000    Pulse timeout, cycles
+0x344  SERVO_DMTD_TIMEOUT     RW     262144       DDMTD result timeout, cycles
+0x348  SERVO_OUT              R      0            Output, signed
+0x34C  SERVO_ERROR            R      0            Error of the latest update saturated to 32 bits
+0x350  SERVO_AVERAGE          R      0            H >> 16, signed
+0x354  SERVO_INTEG            R      0            J >> 16, signed
+0x358  SERVO_UPDATES          R      0            Updates taken since reset, wraps
+====== ====================== ====== ============ ====================================================
+
+Timing constraints
+==================
+
+``i_clk``, ``i_clk_dmtd`` and ``i_clk_ref`` are each timed at 125 MHz and are asynchronous to one
+another. The paths from the ``i_clk`` and ``i_clk_ref`` nets to the D inputs of the helper domain's
+first sampling flops are not timed. Every other path between the domains starts at a flop and ends
+at the first flop of a synchronizer or at a handshake data register that is only read while its
+request is stable, so the synthesis constraints bound those paths by one period of the receiving
+clock with ``set_max_delay -datapath_only``. The inputs ``i_rx_mark`` on ``i_clk_ref`` and
+``i_tx_mark`` on ``i_clk`` have 30% of a period of input delay, and ``i_pps_in`` is asynchronous.

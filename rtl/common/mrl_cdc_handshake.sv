@@ -1,0 +1,143 @@
+// Request and acknowledge crossing
+
+module mrl_cdc_handshake #(
+    parameter int WIDTH = 32
+) (
+    // source domain
+    input  logic             i_src_clk,
+    input  logic             i_src_rst_n,
+    input  logic             i_src_valid,
+    input  logic [WIDTH-1:0] i_src_data,
+    output logic             o_src_ready,
+    output logic             o_src_abandon,
+    // destination domain
+    input  logic             i_dst_clk,
+    input  logic             i_dst_rst_n,
+    output logic             o_dst_valid,
+    output logic [WIDTH-1:0] o_dst_data
+);
+
+  // Source side
+  logic             req_r;
+  logic [WIDTH-1:0] data_r;
+  logic             ack_sync;
+  logic             armed_sync;
+  logic             src_take;
+
+  // Destination side
+  logic             ack_r;
+  logic             armed_r;
+  logic             req_sync;
+  logic             dst_valid_r;
+  logic [WIDTH-1:0] dst_data_r;
+  logic             dst_take;
+
+  // Bring the acknowledge and the armed flag into the source domain
+  mrl_sync u_ack_sync (
+      .i_clk  (i_src_clk),
+      .i_rst_n(i_src_rst_n),
+      .i_async(ack_r),
+      .o_sync (ack_sync)
+  );
+
+  mrl_sync u_armed_sync (
+      .i_clk  (i_src_clk),
+      .i_rst_n(i_src_rst_n),
+      .i_async(armed_r),
+      .o_sync (armed_sync)
+  );
+
+  // Accept only when the last transfer has closed and the destination is armed
+  assign o_src_ready   = !req_r && !ack_sync && armed_sync;
+  assign src_take      = i_src_valid && o_src_ready;
+  assign o_src_abandon = req_r && !ack_sync && !armed_sync;
+
+  // Raise the request and hold it until acknowledged or abandoned
+  always_ff @(posedge i_src_clk) begin
+    if (!i_src_rst_n) begin
+      req_r <= 1'b0;
+    end else if (req_r && (ack_sync || !armed_sync)) begin
+      req_r <= 1'b0;
+    end else if (src_take) begin
+      req_r <= 1'b1;
+    end
+  end
+
+  // Hold the data from the request until it closes. The data flops are not reset, so a request
+  // that is already inside the destination's synchronizer when the source resets still carries
+  // whole data.
+  always_ff @(posedge i_src_clk) begin
+    if (src_take) begin
+      data_r <= i_src_data;
+    end
+  end
+
+  // Bring the request into the destination domain
+  mrl_sync u_req_sync (
+      .i_clk  (i_dst_clk),
+      .i_rst_n(i_dst_rst_n),
+      .i_async(req_r),
+      .o_sync (req_sync)
+  );
+
+  // Arm after a low request, so that a request raised before a destination reset is never taken
+  assign dst_take = req_sync && !ack_r && armed_r;
+
+  always_ff @(posedge i_dst_clk) begin
+    if (!i_dst_rst_n) begin
+      armed_r     <= 1'b0;
+      ack_r       <= 1'b0;
+      dst_valid_r <= 1'b0;
+    end else begin
+      dst_valid_r <= dst_take;
+      if (!req_sync) begin
+        armed_r <= 1'b1;
+        ack_r   <= 1'b0;
+      end else if (dst_take) begin
+        ack_r <= 1'b1;
+      end
+    end
+  end
+
+  // Capture the data while the request is seen
+  always_ff @(posedge i_dst_clk) begin
+    if (dst_take) begin
+      dst_data_r <= data_r;
+    end
+  end
+
+  assign o_dst_valid = dst_valid_r;
+  assign o_dst_data  = dst_data_r;
+
+`ifndef SYNTHESIS
+  // Source data stays stable while the request is up
+  property p_data_stable;
+    @(posedge i_src_clk) disable iff (!i_src_rst_n) req_r && $past(
+        req_r
+    ) |-> $stable(
+        data_r
+    );
+  endproperty
+  a_data_stable :
+  assert property (p_data_stable);
+
+  // The destination takes a request once
+  property p_take_once;
+    @(posedge i_dst_clk) disable iff (!i_dst_rst_n) dst_take |=> !dst_take;
+  endproperty
+  a_take_once :
+  assert property (p_take_once);
+
+  // No acknowledge without a request having been seen
+  property p_ack_needs_req;
+    @(posedge i_dst_clk) disable iff (!i_dst_rst_n) ack_r && !$past(
+        ack_r
+    ) |-> $past(
+        req_sync
+    );
+  endproperty
+  a_ack_needs_req :
+  assert property (p_ack_needs_req);
+`endif
+
+endmodule
