@@ -4,6 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 TOP ?= mrl_top
 TOP_LIST ?= rtl/mrl_top.f
+TTS_LIST ?= rtl/mrl_tts.f
 NUM_CORES ?= $(shell nproc)
 VERILATOR ?= verilator
 MUTANT_UNITS ?= corr fe fft loop ffe acq time csr
@@ -17,7 +18,7 @@ VERILATOR_SIM_FLAGS = --binary --timing --assert $(VERILATOR_JOBS) -Wno-fatal -W
 BENCH_FILES := $(sort $(wildcard dv/*/bench.mk))
 BENCHES := $(patsubst dv/%/bench.mk,%,$(BENCH_FILES))
 
-.PHONY: all lint elab test formal mutants mutants-draw coverage synth synth-unit synth-acq gate-sim pnr model clean
+.PHONY: all lint elab test formal mutants mutants-draw coverage synth synth-unit synth-acq synth-tts gate-sim pnr model clean
 
 all: lint elab test
 
@@ -26,11 +27,14 @@ include $(BENCH_FILES)
 # Lint every shipped build with Verilator and slang
 lint:
 	@scripts/lint.sh $(TOP_LIST) $(TOP)
+	@scripts/lint.sh $(TTS_LIST) mrl_tts
 
 # Elaborate with Yosys and reject latches, loops, undriven and multiply driven nets
 elab:
 	@mkdir -p $(BUILD)/elab
 	@scripts/elab.sh $(TOP_LIST) $(TOP) $(BUILD)/elab
+	@mkdir -p $(BUILD)/elab_tts
+	@scripts/elab.sh $(TTS_LIST) mrl_tts $(BUILD)/elab_tts
 
 # Run every bench and print the totals
 test:
@@ -64,6 +68,11 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: name a unit, for example make synth-unit UNIT=mrl_time"; exit 1; }
 	@mkdir -p $(BUILD)/synth_$(UNIT)
 	@UNIT=$(UNIT) scripts/synth.sh $(BUILD)/synth_$(UNIT) $(CURDIR)/syn/unit.mk $(UNIT)
+
+# Synthesize the time-transfer core alone at 125 MHz, with its own constraints and a 0.8 ns margin
+synth-tts:
+	@mkdir -p $(BUILD)/synth_tts
+	@MRL_SDC=$(CURDIR)/syn/tts/constraint.sdc MRL_MARGIN=0.8 scripts/synth.sh $(BUILD)/synth_tts $(CURDIR)/syn/tts/config.mk mrl_tts
 
 # Synthesize the acquisition engine alone
 synth-acq:

@@ -3,7 +3,8 @@
 set netlist $::env(MRL_NETLIST)
 set reports $::env(MRL_REPORTS)
 set syn_dir [file dirname [file normalize [info script]]]
-set margin 1.222
+# Ten percent of the clock period, 1.222 ns at 81.84 MHz unless the caller names another
+set margin [expr {[info exists ::env(MRL_MARGIN)] ? $::env(MRL_MARGIN) : 1.222}]
 
 # Read the slow corner libraries
 puts "sta: reading slow corner libraries"
@@ -16,7 +17,11 @@ foreach lib [glob $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG1
 puts "sta: linking $netlist"
 read_verilog $netlist
 link_design $::env(MRL_TOP)
-read_sdc $syn_dir/constraint.sdc
+if {[info exists ::env(MRL_SDC)]} {
+  read_sdc $::env(MRL_SDC)
+} else {
+  read_sdc $syn_dir/constraint.sdc
+}
 
 # Check the constraint coverage
 puts "sta: checking constraints"

@@ -616,10 +616,12 @@ Offset Name                   Access Reset        Description
 Timing constraints
 ==================
 
-``i_clk``, ``i_clk_dmtd`` and ``i_clk_ref`` are each timed at 125 MHz and are asynchronous to one
-another. The paths from the ``i_clk`` and ``i_clk_ref`` nets to the D inputs of the helper domain's
-first sampling flops are not timed. Every other path between the domains starts at a flop and ends
-at the first flop of a synchronizer or at a handshake data register that is only read while its
-request is stable, so the synthesis constraints bound those paths by one period of the receiving
-clock with ``set_max_delay -datapath_only``. The inputs ``i_rx_mark`` on ``i_clk_ref`` and
-``i_tx_mark`` on ``i_clk`` have 30% of a period of input delay, and ``i_pps_in`` is asynchronous.
+``i_clk``, ``i_clk_dmtd`` and ``i_clk_ref`` are each timed at 125 MHz and form three asynchronous
+clock groups, so no path between two domains is timed. The paths from the ``i_clk`` and
+``i_clk_ref`` nets to the D inputs of the helper domain's first sampling flops are such paths. Every
+other crossing starts at a flop and ends at the first flop of a synchronizer, or at a handshake data
+register that is only loaded while its request is stable. In layout these crossings must stay
+shorter than one period of the receiving clock, and the two clock-sampling paths must have matched
+delays. The inputs ``i_rx_mark`` and ``i_ref_rst_n`` on ``i_clk_ref``, ``i_dmtd_rst_n`` on
+``i_clk_dmtd`` and every other input on ``i_clk`` have 30% of a period of input delay, every output
+has 30% of a period of output delay on ``i_clk``, and ``i_pps_in`` is asynchronous.
