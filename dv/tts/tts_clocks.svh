@@ -59,6 +59,9 @@ class TtsOscillator;
       period = nominal / (1.0 + frequency_offset() + (noise != 0.0 ? noise * rng.gauss() : 0.0));
       t += pending_shift;
       pending_shift = 0.0;
+
+      // A shift back past the present time moves the edge a whole cycle on instead
+      if (t < $realtime + 0.1) t += nominal;
       #(t - $realtime);
       rise[edges%EDGE_RING] = $realtime;
       edges++;
@@ -86,7 +89,6 @@ class TtsGridClock;
   longint grid_index;
   real rise[EDGE_RING];
   real ideal[EDGE_RING];
-  event started;
 
   function new(virtual tts_if pins, bit helper, string clock_name, real clock_period,
                real clock_phase, real rms_jitter, longint unsigned seed);
@@ -118,7 +120,6 @@ class TtsGridClock;
 
   function void start();
     running = 1;
-    ->started;
   endfunction
 
   function void stop();
@@ -140,7 +141,7 @@ class TtsGridClock;
     drive(0);
     forever begin
       if (!running) begin
-        @started;
+        while (!running) #(period * 16.0);
 
         // Resume on the grid after the present time
         grid_index = longint'($floor(($realtime - phase) / period)) + 1;

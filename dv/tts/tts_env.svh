@@ -256,9 +256,16 @@ class TtsEnv;
 
   // Waits
 
-  // Wait for rising edges of i_clk, resuming just after the monitor has run on the last one
+  // Wait for rising edges of i_clk, resuming just after the monitor has run on the last one.
+  // Most of a long wait is a plain delay, short by 0.1% and four cycles, because Verilator
+  // wakes a class process that waits on an edge at every time step.
   task wait_cycles(longint count);
-    repeat (count) @(posedge vif.clk);
+    longint target;
+    longint coarse;
+    target = cycle + count;
+    coarse = count - 4 - count / 1000;
+    if (coarse > 0) #(real'(coarse) * osc.nominal);
+    while (cycle < target) @(posedge vif.clk);
     #0.001;
   endtask
 

@@ -1,5 +1,7 @@
 // Firmware on the APB slave
 
+localparam real POLL_NS = 40.0;
+
 class TtsFirmware;
   virtual tts_if vif;
   mrl_apb_driver apb;
@@ -30,6 +32,11 @@ class TtsFirmware;
       irq_first_cycle[i] = -1;
     end
     handled = 0;
+  endfunction
+
+  // Turn the interrupt service on or off
+  function void set_handler(bit on);
+    handler_on = on;
   endfunction
 
   function void fail(string text);
@@ -198,7 +205,11 @@ class TtsFirmware;
     bit [31:0] status;
     bit error;
     forever begin
-      wait (handler_on && vif.irq === 1'b1);
+      // Poll the line with a delay, which costs less in Verilator than waiting on its edge
+      if (!handler_on || vif.irq !== 1'b1) begin
+        #(POLL_NS);
+        continue;
+      end
       read(INT_STATUS, status, error);
       if (error) fail("INT_STATUS read refused");
       if (status != 0) write(INT_STATUS, status, error);

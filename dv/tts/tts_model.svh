@@ -63,10 +63,12 @@ typedef struct {
 
 class TtsModel;
   // Registers held in the current cycle
-  bit [31:0] regs[bit [11:0]];
-  access_e access_of[bit [11:0]];
-  bit [31:0] mask_of[bit [11:0]];
-  bit [31:0] reset_of[bit [11:0]];
+  // Indexed by byte address, which keeps the per-cycle lookups cheap
+  bit [31:0] regs[4096];
+  bit mapped[4096];
+  access_e access_of[4096];
+  bit [31:0] mask_of[4096];
+  bit [31:0] reset_of[4096];
 
   // Time of day, addend and slew of the current cycle
   tod_t now;
@@ -112,6 +114,8 @@ class TtsModel;
   bit [19:0] residuals[$];
   longint slew_done_cycles[$];
   string errors[$];
+  int mismatches;
+  int unreported;
   longint tod_checks;
   longint pps_checks;
   longint bus_checks;
@@ -122,9 +126,10 @@ class TtsModel;
 
   function new();
     foreach (REG_TABLE[i]) begin
+      mapped[REG_TABLE[i].address] = 1;
       access_of[REG_TABLE[i].address] = REG_TABLE[i].access;
-      mask_of[REG_TABLE[i].address]   = REG_TABLE[i].mask;
-      reset_of[REG_TABLE[i].address]  = REG_TABLE[i].reset;
+      mask_of[REG_TABLE[i].address] = REG_TABLE[i].mask;
+      reset_of[REG_TABLE[i].address] = REG_TABLE[i].reset;
     end
     check_outputs = 1;
     use_probe = 1;
@@ -163,7 +168,15 @@ class TtsModel;
   endfunction
 
   function void error(string text);
-    if (errors.size() < 64) errors.push_back($sformatf("cycle %0d: %s", cycle_index, text));
+    errors.push_back($sformatf("cycle %0d: %s", cycle_index, text));
+  endfunction
+
+  // Count a mismatch, and format only the first ones, which keeps a broken run fast
+  function bit report();
+    mismatches++;
+    if (mismatches <= 40) return 1;
+    unreported++;
+    return 0;
   endfunction
 
   // Fields
@@ -193,7 +206,7 @@ class TtsModel;
     bit [31:0] old;
     longint rate;
     address = {address[11:2], 2'b00};
-    if (!access_of.exists(address)) return 1;
+    if (!mapped[address]) return 1;
     if (access_of[address] == ACCESS_R) return 1;
     if (strobe != 4'hF) return 1;
     old = regs[address];
@@ -228,7 +241,7 @@ class TtsModel;
   // Whether the model predicts the value of a register
   function bit knows(bit [11:0] address);
     address = {address[11:2], 2'b00};
-    if (!access_of.exists(address)) return 1;
+    if (!mapped[address]) return 1;
     if (address == PULSE_CORR) return pulse_corr_known;
     case (address)
       TOD_NS, TOD_SEC_LO, TOD_SEC_HI, TOD_FRAC, TOD_STATUS, TOD_SLEW_REMAIN, PPS_RESIDUAL, PPS_SEC_LO, PPS_SEC_HI,
@@ -245,7 +258,7 @@ class TtsModel;
     known   = 1;
     value   = 0;
     refused = 0;
-    if (!access_of.exists(address)) begin
+    if (!mapped[address]) begin
       refused = 1;
       return;
     end
@@ -380,16 +393,16 @@ class TtsModel;
     reset_unsampled = !s.rst_n && !state_in_reset;
     if (!check_outputs || reset_unsampled) return;
     tod_checks++;
-    if (s.tod_sec !== now.sec || s.tod_ns !== now.ns)
+    if ((s.tod_sec !== now.sec || s.tod_ns !== now.ns) && report())
       error($sformatf(
             "time of day %0d s %0d ns, model %0d s %0d ns", s.tod_sec, s.tod_ns, now.sec, now.ns));
-    if (s.tod_valid !== tod_valid)
+    if ((s.tod_valid !== tod_valid) && report())
       error($sformatf("o_tod_valid %b, model %b", s.tod_valid, tod_valid));
-    if (s.pps !== pps) error($sformatf("o_pps %b, model %b", s.pps, pps));
-    if (s.pps_fine !== residual)
+    if ((s.pps !== pps) && report()) error($sformatf("o_pps %b, model %b", s.pps, pps));
+    if ((s.pps_fine !== residual) && report())
       error($sformatf("o_pps_fine 0x%05h, model 0x%05h", s.pps_fine, residual));
     if (pps) pps_checks++;
-    if (state_in_reset && (s.pready !== 1'b0 || s.irq !== 1'b0 || s.dco_valid !== 1'b0))
+    if ((state_in_reset && (s.pready !== 1'b0 || s.irq !== 1'b0 || s.dco_valid !== 1'b0)) && report())
       error($sformatf("in reset: o_pready %b o_irq %b o_dco_valid %b", s.pready, s.irq, s.dco_valid
             ));
   endfunction
@@ -405,8 +418,9 @@ class TtsModel;
     write_ok = 0;
     if (!(s.psel && s.penable)) begin
       in_access = 0;
-      if (s.pready === 1'b1 && s.psel) error("o_pready high in a setup phase");
-      if (s.prdata !== 32'h0) error($sformatf("o_prdata 0x%08h outside a read", s.prdata));
+      if ((s.pready === 1'b1 && s.psel) && report()) error("o_pready high in a setup phase");
+      if ((s.prdata !== 32'h0) && report())
+        error($sformatf("o_prdata 0x%08h outside a read", s.prdata));
       return;
     end
     first = !in_access;
@@ -419,7 +433,7 @@ class TtsModel;
       bus_checks++;
       write_count++;
       refused = write_refused(s.paddr, s.pwdata, s.pstrb);
-      if (s.pslverr !== refused)
+      if ((s.pslverr !== refused) && report())
         error(
             $sformatf(
             "write 0x%08h to 0x%03h: o_pslverr %b, model %b", s.pwdata, s.paddr, s.pslverr, refused
@@ -436,10 +450,11 @@ class TtsModel;
 
     // A read takes its value in the first access cycle and completes in the second
     if (first) begin
-      if (s.pready === 1'b1) error($sformatf("read of 0x%03h has no wait state", s.paddr));
-      if (s.prdata !== 32'h0)
+      if ((s.pready === 1'b1) && report())
+        error($sformatf("read of 0x%03h has no wait state", s.paddr));
+      if ((s.prdata !== 32'h0) && report())
         error($sformatf("o_prdata 0x%08h in the first access cycle", s.prdata));
-      if (s.pslverr === 1'b1)
+      if ((s.pslverr === 1'b1) && report())
         error($sformatf("o_pslverr in the first access cycle of 0x%03h", s.paddr));
       read_now(s.paddr, read_known, read_value, read_refused);
       if (read_refused) read_value = 0;
@@ -450,9 +465,9 @@ class TtsModel;
       return;
     end
     bus_checks++;
-    if (s.pslverr !== read_refused)
+    if ((s.pslverr !== read_refused) && report())
       error($sformatf("read of 0x%03h: o_pslverr %b, model %b", s.paddr, s.pslverr, read_refused));
-    if ((read_known || read_refused) && s.prdata !== read_value)
+    if (((read_known || read_refused) && s.prdata !== read_value) && report())
       error($sformatf("read of 0x%03h: 0x%08h, model 0x%08h", s.paddr, s.prdata, read_value));
     bus_events.push_back('{0, s.paddr, s.prdata, s.pslverr === 1'b1, cycle_index});
     in_access = 0;

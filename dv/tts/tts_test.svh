@@ -39,6 +39,7 @@ class TtsTest extends TtsEnv;
       "pps_seconds": test_pps_seconds();
       "pps_step_slew": test_pps_step_slew();
       "dmtd_sweep": test_dmtd_sweep();
+      "dmtd_average": test_dmtd_average();
       "pull_in": test_pull_in(10, 10.0, 50.0);
       "pull_in_long": test_pull_in(14, 10.0, 200.0);
       "helper_mismatch": test_helper_mismatch();
@@ -76,6 +77,8 @@ class TtsTest extends TtsEnv;
              ),
              board.expected[source][0].seq
              ));
+    if (model.unreported > 0)
+      fail($sformatf("%0d further model mismatches not shown", model.unreported));
     if (needs_probe && vif.probe_bound !== 1'b1)
       fail(
           "no probe on the time-of-day servo inputs, so the model cannot follow the servo rate and step");
@@ -112,7 +115,7 @@ class TtsTest extends TtsEnv;
   // Run a write so that it completes in a given cycle; the bus must be free
   task write_at(longint target, bit [11:0] address, bit [31:0] data, output bit error);
     fw.bus.get(1);
-    while (cycle < target - 1) wait_cycles(1);
+    if (cycle < target - 1) wait_cycles(target - 1 - cycle);
     if (cycle != target - 1)
       fail($sformatf("write to 0x%03h could not be placed in cycle %0d", address, target));
     fw.apb.write(address, data, error);

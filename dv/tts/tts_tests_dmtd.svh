@@ -30,7 +30,7 @@ task test_dmtd_sweep();
   fw.set(RX_DELAY, 32'(rng.range(-655360, 655360)));
   fw.set(TS_CTRL, 32'h0000_0102);
   fw.set(INT_ENABLE, 32'h1);
-  fw.handler_on = 1;
+  fw.set_handler(1);
   foreach (points[i]) begin
     set_phase(points[i]);
     repeat (2) next_result(seq, phase, delta, timed_out);
@@ -82,7 +82,7 @@ task test_pull_in(int k, real offset_ppm, real limit_ms);
   bring_up();
   osc.offset = offset_ppm * 1.0e-6;
   fw.set(INT_ENABLE, 32'h3FFF);
-  fw.handler_on = 1;
+  fw.set_handler(1);
   enable_dmtd(k, 0, glitch_for(k));
   dmtd_servo_setup(k, 4);
   wait_cycles(longint'(3) << k);
@@ -96,6 +96,14 @@ task test_pull_in(int k, real offset_ppm, real limit_ms);
   servo_control(1);
   start = $realtime;
   locked_at = -1.0;
+
+  // The first update aligns the target, so its error is 0
+  do begin
+    wait_cycles(64);
+    fw.get(SERVO_UPDATES, value);
+  end while (value == 0 && $realtime - start < 1.0e6);
+  fw.get(SERVO_ERROR, value);
+  check(value == 0, $sformatf("error %0d in the first update after the start", $signed(value)));
   mismatch_seen = 0;
   range_seen = 0;
   hold_seen = 0;
@@ -137,7 +145,7 @@ task test_helper_mismatch();
   bring_up();
   osc.steered = 0;
   fw.set(INT_ENABLE, 32'h3FFF);
-  fw.handler_on = 1;
+  fw.set_handler(1);
   enable_dmtd(DEFAULT_K, 0, DEFAULT_GLITCH);
   periods  = '{1024 + 32, 1024 + 96, 512, 1024};
   expected = '{0, 1, 1, 0};
@@ -155,6 +163,12 @@ task test_helper_mismatch();
           "DMTD_REF_PERIOD %0d for a period of %0d", value, periods[i]));
     if (expected[i] && i == 1)
       check(fw.irq_count[IRQ_HELPER_MISMATCH] > earlier, "no HELPER_MISMATCH interrupt");
+
+    // The local beat has the same period here, so LOCAL_RANGE is set only below N - N/4
+    fw.get(DMTD_STATUS, value);
+    check(value[3] == (periods[i] < 768), $sformatf(
+          "LOCAL_RANGE %b with a local beat period of %0d", value[3], periods[i]));
+    fw.get(DMTD_REF_PERIOD, value);
     figure($sformatf(
            "reference beat period %0d: MISMATCH %b, DMTD_REF_PERIOD %0d",
            periods[i],
@@ -255,7 +269,7 @@ task test_hold_dmtd();
   bring_up();
   osc.offset = 1.0e-6;
   fw.set(INT_ENABLE, 32'h3FFF);
-  fw.handler_on = 1;
+  fw.set_handler(1);
   enable_dmtd(DEFAULT_K, 0, DEFAULT_GLITCH);
   dmtd_servo_setup(DEFAULT_K, 0);
   fw.set(SERVO_DMTD_TIMEOUT, 32'd3000);
@@ -318,4 +332,91 @@ task test_hold_dmtd();
     wait_state(4'b0100, 20.0e6, reached, elapsed);
     check(reached, $sformatf("%s: not locked again", name));
   end
+endtask
+
+// Every result of a free-running clock 20 ppm off: delta, the unwrapped phase and its average
+task test_dmtd_average();
+  bit [31:0] status;
+  bit [31:0] value;
+  bit [7:0] last_seq;
+  longint phase;
+  longint previous_phase;
+  longint delta;
+  longint unwrapped;
+  longint window[$];
+  longint average;
+  longint last_average;
+  int results;
+  int averages;
+  int wraps;
+  bring_up();
+  osc.steered = 0;
+  osc.offset  = 20.0e-6;
+
+  // Run and stop once, so that the first result of the next run has a number other than 0
+  enable_dmtd(DEFAULT_K, 3, DEFAULT_GLITCH);
+  wait_cycles(4000);
+  disable_dmtd();
+  wait_cycles(100);
+  fw.get(DMTD_STATUS, status);
+  last_seq = status[15:8];
+  enable_dmtd(DEFAULT_K, 3, DEFAULT_GLITCH);
+  results = 0;
+  averages = 0;
+  wraps = 0;
+  last_average = 0;
+
+  // Read every result, from the first after the enable
+  while (results < 160) begin
+    wait_cycles(16);
+    fw.get(DMTD_STATUS, status);
+    if (status[15:8] == last_seq) continue;
+    check(results == 0 || status[15:8] == last_seq + 1, $sformatf(
+          "result %0d after %0d", status[15:8], last_seq));
+    last_seq = status[15:8];
+    fw.get(DMTD_PHASE, value);
+    phase = TtsModel::sign_extend(longint'(value[15:0]), 16);
+    fw.get(DMTD_DELTA, value);
+    delta = TtsModel::sign_extend(longint'(value), 32);
+    fw.read_average(average);
+
+    // Delta is the wrapped change of phase, and the running phase adds it up
+    if (results == 0) begin
+      check(delta == 0, $sformatf("delta %0d on the first result", delta));
+      unwrapped = phase;
+    end else begin
+      longint change;
+      change = phase - previous_phase;
+      if (change >= 32768) change -= 65536;
+      if (change < -32768) change += 65536;
+      check(delta == change, $sformatf(
+            "delta %0d for phases %0d then %0d", delta, previous_phase, phase));
+      if (phase - previous_phase > 32768 || phase - previous_phase < -32768) wraps++;
+      unwrapped += delta;
+    end
+    check(wrap_cycle(real'(phase) / 65536.0 - true_phase()) * osc.nominal < 0.08 && wrap_cycle(
+          real'(phase) / 65536.0 - true_phase()) * osc.nominal > -0.08, $sformatf(
+          "phase %0d, true %.4f cycle", phase, true_phase()));
+    previous_phase = phase;
+    window.push_back(unwrapped);
+    results++;
+
+    // A window of 8 results closes every eighth result from the first
+    if (results % 8 == 0) begin
+      longint sum;
+      sum = 0;
+      foreach (window[i]) sum += window[i];
+      check(average == (sum >>> 3), $sformatf(
+            "average %0d after result %0d, the window gives %0d", average, results, sum >>> 3));
+      window.delete();
+      averages++;
+    end else if (results > 8)
+      check(average == last_average, $sformatf("average changed to %0d inside a window", average));
+    last_average = average;
+  end
+  check(wraps >= 2, $sformatf("the phase wrapped %0d times", wraps));
+  figure(
+      $sformatf(
+      "%0d results, %0d averages, %0d wraps, running phase %0d", results, averages, wraps, unwrapped
+      ));
 endtask

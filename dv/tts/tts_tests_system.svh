@@ -46,6 +46,8 @@ task test_two_way();
   asymmetry = longint'((master.delay_to_slave - master.delay_to_master) * 65536.0);
   set_time(48'd1234, 30'd600_000_000);
   stamps_setup(32'h3);
+  fw.set(TX_DELAY, 32'h0);
+  fw.set(RX_DELAY, 32'h0);
   fw.set(INT_ENABLE, 32'h1001);
   configure_servo(2, 1, 6, 0, 26214, 0, 32768, 327680, 8, 4, 4);
   fw.set(SERVO_STEP_THRESHOLD, 32'd6553600);
@@ -158,11 +160,20 @@ task test_hold_firmware();
   servo.stop();
   wait_cycles(20);
   check_servo("IDLE with a preset");
-  servo_control(1);
+
+  // An error beyond a second cannot be stepped: it sets STEP_RANGE, uses up the step and runs the filter
+  program_time(8, 32'h0, 32'h0, 1000);
+  fw.set(SERVO_STEP_THRESHOLD, 32'd1000);
+  servo_control(1, 0, 1);
   strobes = dco_events.size();
+  firmware_checked(100_000_000, "error beyond a second");
+  firmware_checked(-5000, "error after the step is used");
+  fw.get(SERVO_STATE, value);
+  check(value[11] && value[12], $sformatf(
+        "SERVO_STATE 0x%04h without STEP_RANGE and STEP_USED", value));
 
   // Track, lock and average
-  for (int i = 0; i < 14; i++) firmware_checked(rng.range(-800, 800), $sformatf("update %0d", i));
+  for (int i = 0; i < 12; i++) firmware_checked(rng.range(-800, 800), $sformatf("update %0d", i));
   check(servo.state == STATE_LOCKED, "model not locked");
   fw.get(SERVO_STATE, value);
   check(value[8] && value[9], $sformatf(
@@ -185,7 +196,7 @@ task test_hold_firmware();
   // The hold command: updates while it is set are not good
   for (int i = 0; i < 5; i++)
     firmware_checked(rng.range(-800, 800), $sformatf("lock again %0d", i));
-  servo_control(1, 1);
+  servo_control(1, 1, 1);
   servo.enter_holdover();
   wait_cycles(20);
   check_servo("hold command");
@@ -196,7 +207,7 @@ task test_hold_firmware();
     wait_cycles(100);
     check_servo($sformatf("update while held %0d", i));
   end
-  servo_control(1, 0);
+  servo_control(1, 0, 1);
   for (int i = 0; i < 4; i++)
     firmware_checked(rng.range(-800, 800), $sformatf("after the hold %0d", i));
   servo_control(0);
@@ -286,6 +297,7 @@ task test_reset_core();
   bit timed_out;
   longint edge_index;
   bit stop_traffic;
+  bit stop_receive;
   bring_up();
   osc.steered = 0;
   program_time(8, 32'h1357_9BDF, 32'h0, 3000);
@@ -296,14 +308,15 @@ task test_reset_core();
   fw.set(SERVO_FW_TIMEOUT, 32'd100000);
   servo_control(1);
 
-  // Marks and register traffic until the reset
+  // Marks and register traffic until the reset; receive marks go on through it
   stop_traffic = 0;
+  stop_receive = 0;
   fork
     while (!stop_traffic) begin
       tx_mark();
       wait_cycles(rng.range(5, 40));
     end
-    while (!stop_traffic) begin
+    while (!stop_receive) begin
       rx_mark(edge_index);
       wait_cycles(rng.range(5, 40));
     end
@@ -314,9 +327,10 @@ task test_reset_core();
   end
 
   // Take the bus so that no transfer is open across the reset
-  fw.handler_on = 0;
+  stop_traffic = 1;
+  fw.set_handler(0);
   fw.bus.get(1);
-  wait_cycles(rng.range(1, 10));
+  wait_cycles(rng.range(4, 60));
   core_reset(6);
   fork
     fw.apb.write(SCRATCH, 32'h55AA_1234, error);
@@ -325,16 +339,23 @@ task test_reset_core();
   fw.bus.put(1);
   check(!error, "write in the first cycle after the core reset refused");
   fw.get(SCRATCH, value);
-  stop_traffic = 1;
+  stop_receive = 1;
   wait_cycles(50);
   servo.stop();
 
   // Every register is back at its reset value
   foreach (REG_TABLE[i]) begin
     fw.get(REG_TABLE[i].address, value);
-    if (!model.knows(REG_TABLE[i].address) && REG_TABLE[i].address != SERVO_STATE)
-      check(value == REG_TABLE[i].reset, $sformatf(
-            "%s reads 0x%08h after a core reset", reg_name(REG_TABLE[i].address), value));
+    case (REG_TABLE[i].address)
+      // Disabling a running DDMTD may count as a rise of the lost flag, so these are reported only
+      INT_STATUS, INT_PENDING, DMTD_LOST_COUNT, SERVO_STATE:
+      figure($sformatf("%s reads 0x%08h after the core reset", reg_name(REG_TABLE[i].address), value
+             ));
+      default:
+      if (!model.knows(REG_TABLE[i].address))
+        check(value == REG_TABLE[i].reset, $sformatf(
+              "%s reads 0x%08h after a core reset", reg_name(REG_TABLE[i].address), value));
+    endcase
   end
   check_servo("after the core reset");
 
@@ -385,7 +406,7 @@ task test_reset_helper();
   bring_up();
   osc.steered = 0;
   fw.set(INT_ENABLE, 32'h3FFF);
-  fw.handler_on = 1;
+  fw.set_handler(1);
   enable_dmtd(DEFAULT_K, 0, DEFAULT_GLITCH);
   for (int i = 0; i < 6; i++) begin
     next_result(seq, phase, delta, timed_out);

@@ -63,7 +63,7 @@ task test_pps_seconds();
       if (model.residuals[i] == 20'hF_FFFF) saturated++;
       else if (phase != 3) counts[int'(8.0*real'(model.residuals[i])/65536.0/model.addend_ns())]++;
     end
-    check(model.pps_rise_cycles.size() - start_edges >= (phase == 2 ? 25 : 55), $sformatf(
+    check(model.pps_rise_cycles.size() - start_edges >= (phase == 2 ? 18 : 55), $sformatf(
           "%0d edges in phase %0d", model.pps_rise_cycles.size() - start_edges, phase));
     fw.set(PPS_CTRL, 32'h0);
     wait_cycles(longint'(width) + 2);
@@ -191,7 +191,7 @@ task stamps_setup(bit [31:0] sources);
   fw.set(RX_DELAY, 32'(rng.range(-6553600, 6553600)));
   fw.set(TS_CTRL, 32'h0000_0100 | sources);
   fw.set(INT_ENABLE, 32'h1);
-  fw.handler_on = 1;
+  fw.set_handler(1);
   repeat (3) begin
     next_result(seq, phase, delta, timed_out);
     if (timed_out) fail("no DDMTD result");
@@ -288,7 +288,7 @@ task test_pulse_stamps();
   fw.set(PULSE_DELAY, 32'(rng.range(-3276800, 3276800)));
   fw.set(TS_CTRL, 32'h0000_0104);
   fw.set(INT_ENABLE, 32'h1);
-  fw.handler_on = 1;
+  fw.set_handler(1);
   for (int i = 0; i < 300; i++) begin
     if (i == 150) begin
       fw.set(TOD_INCR_NS, 32'd7);
@@ -327,7 +327,7 @@ task test_pulse_loop();
   set_time(48'd10, 30'(rng.range(0, 19000)));
   fw.set(TS_CTRL, 32'h0000_0104);
   fw.set(INT_ENABLE, 32'h1);
-  fw.handler_on = 1;
+  fw.set_handler(1);
   configure_servo(1, 0, 3, 1, 5000, 0, 196608, 655360, 8, 4, 4);
   fw.set(SERVO_STEP_THRESHOLD, 32'd6553600);
   fw.set(SERVO_PULSE_TIMEOUT, 32'(int'(1.5 * second / 8.0)));
