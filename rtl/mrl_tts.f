@@ -2,6 +2,7 @@ rtl/tts/mrl_tts_pkg.sv
 rtl/common/mrl_sync.sv
 rtl/common/mrl_cdc_handshake.sv
 rtl/tts/mrl_tts_dmtd.sv
+rtl/tts/mrl_tts_tod_count.sv
 rtl/tts/mrl_tts_tod.sv
 rtl/tts/mrl_tts_stamp.sv
 rtl/tts/mrl_tts_servo.sv
