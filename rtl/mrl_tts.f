@@ -4,6 +4,8 @@ rtl/common/mrl_cdc_handshake.sv
 rtl/tts/mrl_tts_dmtd.sv
 rtl/tts/mrl_tts_tod.sv
 rtl/tts/mrl_tts_stamp.sv
+rtl/tts/mrl_tts_servo_mult.sv
+rtl/tts/mrl_tts_servo_filter.sv
 rtl/tts/mrl_tts_servo.sv
 rtl/tts/mrl_tts_csr.sv
 rtl/tts/mrl_tts.sv
