@@ -355,7 +355,7 @@ module mrl_tts_servo
     endcase
   end
 
-  assign o_rsp.refused = reg_refused;
+  assign o_rsp.refused = (i_reg.read || i_reg.write) && reg_refused;
   assign o_rsp.rdata = (i_reg.read && !reg_refused) ? reg_rdata : '0;
 
   // Count the cycles since each source's last event or the start
