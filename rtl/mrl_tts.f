@@ -13,6 +13,8 @@ rtl/tts/mrl_tts_stamp_sum.sv
 rtl/tts/mrl_tts_stamp_math.sv
 rtl/tts/mrl_tts_stamp_fifo.sv
 rtl/tts/mrl_tts_stamp.sv
+rtl/tts/mrl_tts_servo_mult.sv
+rtl/tts/mrl_tts_servo_filter.sv
 rtl/tts/mrl_tts_servo.sv
 rtl/tts/mrl_tts_csr.sv
 rtl/tts/mrl_tts.sv
