@@ -3,3 +3,4 @@
 
 // Package constants are shared by every unit and not all of them are used by each build
 lint_off -rule UNUSEDPARAM -file "*mrl_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*mrl_tts_pkg.sv"
