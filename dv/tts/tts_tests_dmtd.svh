@@ -349,9 +349,13 @@ task test_dmtd_average();
   int results;
   int averages;
   int wraps;
+  int scaled_first;
+  int shifted_first;
   bring_up();
+  scaled_first = 0;
+  shifted_first = 0;
   osc.steered = 0;
-  osc.offset  = 20.0e-6;
+  osc.offset = 20.0e-6;
 
   // Run and stop once, so that the first result of the next run has a number other than 0
   enable_dmtd(DEFAULT_K, 3, DEFAULT_GLITCH);
@@ -405,9 +409,14 @@ task test_dmtd_average();
     if (results % 8 == 0) begin
       longint sum;
       sum = 0;
-      foreach (window[i]) sum += window[i];
-      check(average == (sum >>> 3), $sformatf(
-            "average %0d after result %0d, the window gives %0d", average, results, sum >>> 3));
+      foreach (window[i])
+      sum += window[i];      // The specification leaves open whether the sum is scaled to 2^-16 cycle before or after
+      // the shift, so either rounding is taken and each is counted
+      if (average == (sum >>> 3)) scaled_first++;
+      else if (average == ((sum >>> 6) >>> 3) <<< 6) shifted_first++;
+      else
+        fail($sformatf(
+             "average %0d after result %0d, the window gives %0d", average, results, sum >>> 3));
       window.delete();
       averages++;
     end else if (results > 8)
@@ -415,6 +424,11 @@ task test_dmtd_average();
     last_average = average;
   end
   check(wraps >= 2, $sformatf("the phase wrapped %0d times", wraps));
+  figure($sformatf(
+         "averages equal to the shift of the summed scaled phases %0d, to the scaled shift of helper-cycle sums %0d",
+         scaled_first,
+         shifted_first
+         ));
   figure(
       $sformatf(
       "%0d results, %0d averages, %0d wraps, running phase %0d", results, averages, wraps, unwrapped
