@@ -1,7 +1,8 @@
 // Request and acknowledge crossing
 
 module mrl_cdc_handshake #(
-    parameter int WIDTH = 32
+    parameter int WIDTH    = 32,
+    parameter int SETTLE_W = 3
 ) (
     // source domain
     input  logic             i_src_clk,
@@ -9,7 +10,6 @@ module mrl_cdc_handshake #(
     input  logic             i_src_valid,
     input  logic [WIDTH-1:0] i_src_data,
     output logic             o_src_ready,
-    output logic             o_src_abandon,
     // destination domain
     input  logic             i_dst_clk,
     input  logic             i_dst_rst_n,
@@ -18,21 +18,20 @@ module mrl_cdc_handshake #(
 );
 
   // Source side
-  logic             req_r;
-  logic [WIDTH-1:0] data_r;
-  logic             ack_sync;
-  logic             armed_sync;
-  logic             src_take;
+  logic                req_r;
+  logic [   WIDTH-1:0] data_r;
+  logic                ack_sync;
+  logic                src_take;
+  logic [SETTLE_W-1:0] settle_r;
 
   // Destination side
-  logic             ack_r;
-  logic             armed_r;
-  logic             req_sync;
-  logic             dst_valid_r;
-  logic [WIDTH-1:0] dst_data_r;
-  logic             dst_take;
+  logic                ack_r;
+  logic                req_sync;
+  logic                dst_valid_r;
+  logic [   WIDTH-1:0] dst_data_r;
+  logic                dst_take;
 
-  // Bring the acknowledge and the armed flag into the source domain
+  // Bring the acknowledge into the source domain
   mrl_sync u_ack_sync (
       .i_clk  (i_src_clk),
       .i_rst_n(i_src_rst_n),
@@ -40,23 +39,26 @@ module mrl_cdc_handshake #(
       .o_sync (ack_sync)
   );
 
-  mrl_sync u_armed_sync (
-      .i_clk  (i_src_clk),
-      .i_rst_n(i_src_rst_n),
-      .i_async(armed_r),
-      .o_sync (armed_sync)
-  );
+  // Wait after a source reset before accepting again. A request raised before the reset may still
+  // sit in the destination's synchronizer and be taken after it, and its acknowledge must reach
+  // the source first.
+  always_ff @(posedge i_src_clk) begin
+    if (!i_src_rst_n) begin
+      settle_r <= '0;
+    end else if (settle_r != '1) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
 
-  // Accept only when the last transfer has closed and the destination is armed
-  assign o_src_ready   = !req_r && !ack_sync && armed_sync;
-  assign src_take      = i_src_valid && o_src_ready;
-  assign o_src_abandon = req_r && !ack_sync && !armed_sync;
+  // Accept only when the last transfer has closed
+  assign o_src_ready = settle_r == '1 && !req_r && !ack_sync;
+  assign src_take    = i_src_valid && o_src_ready;
 
-  // Raise the request and hold it until acknowledged or abandoned
+  // Raise the request and hold it until acknowledged
   always_ff @(posedge i_src_clk) begin
     if (!i_src_rst_n) begin
       req_r <= 1'b0;
-    end else if (req_r && (ack_sync || !armed_sync)) begin
+    end else if (req_r && ack_sync) begin
       req_r <= 1'b0;
     end else if (src_take) begin
       req_r <= 1'b1;
@@ -67,41 +69,43 @@ module mrl_cdc_handshake #(
   // that is already inside the destination's synchronizer when the source resets still carries
   // whole data.
   always_ff @(posedge i_src_clk) begin
-    if (src_take) begin
+    if (i_src_rst_n && src_take) begin
       data_r <= i_src_data;
     end
   end
 
-  // Bring the request into the destination domain
+  // Bring the request into the destination domain. This synchronizer is not reset, so it shows the
+  // real request as soon as a destination reset ends.
   mrl_sync u_req_sync (
       .i_clk  (i_dst_clk),
-      .i_rst_n(i_dst_rst_n),
+      .i_rst_n(1'b1),
       .i_async(req_r),
       .o_sync (req_sync)
   );
 
-  // Arm after a low request, so that a request raised before a destination reset is never taken
-  assign dst_take = req_sync && !ack_r && armed_r;
+  // Take a request once, and clear the acknowledge when the request falls
+  assign dst_take = req_sync && !ack_r;
 
+  // Acknowledge and drop every request seen during a destination reset. A request taken before
+  // the reset keeps its acknowledge while it stays up, so it is never taken twice, and a request
+  // in flight is dropped whole.
   always_ff @(posedge i_dst_clk) begin
     if (!i_dst_rst_n) begin
-      armed_r     <= 1'b0;
-      ack_r       <= 1'b0;
+      ack_r       <= req_sync;
       dst_valid_r <= 1'b0;
     end else begin
       dst_valid_r <= dst_take;
       if (!req_sync) begin
-        armed_r <= 1'b1;
-        ack_r   <= 1'b0;
+        ack_r <= 1'b0;
       end else if (dst_take) begin
         ack_r <= 1'b1;
       end
     end
   end
 
-  // Capture the data while the request is seen
+  // Capture the data of a delivered request only, so the output holds the latest delivered data
   always_ff @(posedge i_dst_clk) begin
-    if (dst_take) begin
+    if (i_dst_rst_n && dst_take) begin
       dst_data_r <= data_r;
     end
   end
