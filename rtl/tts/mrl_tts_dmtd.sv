@@ -1,0 +1,269 @@
+// DDMTD phase detector
+
+module mrl_tts_dmtd
+  import mrl_tts_pkg::*;
+(
+    // core clock and reset
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    // helper clock and reset
+    input  logic                   i_clk_dmtd,
+    input  logic                   i_dmtd_rst_n,
+    // reference clock, sampled as data
+    input  logic                   i_clk_ref,
+    // register port, 0x400 to 0x4FF
+    input  tts_reg_req_t           i_reg,
+    output tts_reg_rsp_t           o_rsp,
+    // results in the core domain
+    output logic                   o_result_valid,
+    output tts_dmtd_result_t       o_result,
+    output logic                   o_enabled,
+    output logic             [4:0] o_k,
+    output logic                   o_lost,
+    output logic                   o_mismatch,
+    output logic                   o_irq_ref_lost,
+    output logic                   o_irq_mismatch
+);
+
+  localparam int K_W = 5;
+  localparam int M_W = 4;
+  localparam logic [K_W-1:0] K_RESET = 5'd10;
+  localparam logic [GLITCH_W-1:0] GLITCH_RESET = 8'd4;
+
+  // Core domain
+  logic                                ctrl_enable;
+  logic             [         K_W-1:0] ctrl_k;
+  logic             [         M_W-1:0] ctrl_m;
+  logic             [    GLITCH_W-1:0] ctrl_glitch;
+  logic                                lost_ref_sync;
+  logic                                lost_local_sync;
+  logic                                mismatch_sync;
+  logic                                local_range_sync;
+
+  // Helper domain
+  logic                                enable;
+  logic             [         K_W-1:0] k_r;
+  logic             [         M_W-1:0] m_r;
+  logic             [    GLITCH_W-1:0] glitch_r;
+  logic             [DMTD_COUNT_W-1:0] count_r;
+  logic             [    PERIOD_W-1:0] cycles;
+  logic             [    PERIOD_W-1:0] lost_limit;
+  logic             [    PERIOD_W-1:0] ref_low;
+  logic             [    PERIOD_W-1:0] ref_high;
+  logic             [    PERIOD_W-1:0] local_low;
+  logic             [    PERIOD_W-1:0] local_high;
+  logic                                ref_edge;
+  logic             [    PERIOD_W-1:0] ref_period;
+  logic                                ref_outside;
+  logic                                ref_lost;
+  logic             [    PERIOD_W-1:0] local_period;
+  logic                                local_outside;
+  logic                                local_lost;
+  logic                                result_valid;
+  logic                                result_ready;
+  tts_dmtd_result_t                    result;
+
+  // The pairing needs the low bits of the tags and the local lost flag, not the local edge strobe
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic             [DMTD_COUNT_W-1:0] ref_tag;
+  logic             [DMTD_COUNT_W-1:0] local_tag;
+  logic                                local_edge;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Registers
+  mrl_tts_dmtd_regs u_regs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_reg         (i_reg),
+      .o_rsp         (o_rsp),
+      .i_result_valid(o_result_valid),
+      .i_result      (o_result),
+      .i_lost_ref    (lost_ref_sync),
+      .i_lost_local  (lost_local_sync),
+      .i_mismatch    (mismatch_sync),
+      .i_local_range (local_range_sync),
+      .o_enable      (ctrl_enable),
+      .o_k           (ctrl_k),
+      .o_m           (ctrl_m),
+      .o_glitch      (ctrl_glitch),
+      .o_irq_ref_lost(o_irq_ref_lost),
+      .o_irq_mismatch(o_irq_mismatch)
+  );
+
+  assign o_enabled = ctrl_enable;
+  assign o_k       = ctrl_k;
+
+  // Bring the enable into the helper domain
+  mrl_sync u_enable_sync (
+      .i_clk  (i_clk_dmtd),
+      .i_rst_n(i_dmtd_rst_n),
+      .i_async(ctrl_enable),
+      .o_sync (enable)
+  );
+
+  // Copy the fields while disabled. They are stable for the whole run, and a write that follows a
+  // disable cannot reach a helper that still sees the enable.
+  always_ff @(posedge i_clk_dmtd) begin
+    if (!i_dmtd_rst_n) begin
+      k_r      <= K_RESET;
+      m_r      <= '0;
+      glitch_r <= GLITCH_RESET;
+    end else if (!enable) begin
+      k_r      <= ctrl_k;
+      m_r      <= ctrl_m;
+      glitch_r <= ctrl_glitch;
+    end
+  end
+
+  // Helper count
+  always_ff @(posedge i_clk_dmtd) begin
+    if (!i_dmtd_rst_n) begin
+      count_r <= '0;
+    end else if (enable) begin
+      count_r <= count_r + 1'b1;
+    end
+  end
+
+  // Period limits, from N = 2^k helper cycles
+  assign cycles     = PERIOD_W'(1) << k_r;
+  assign lost_limit = (cycles << 1) - 1'b1;
+  assign ref_low    = cycles - (cycles >> 4);
+  assign ref_high   = cycles + (cycles >> 4);
+  assign local_low  = cycles - (cycles >> 2);
+  assign local_high = cycles + (cycles >> 1);
+
+  // Beats
+  mrl_tts_dmtd_beat u_ref_beat (
+      .i_clk        (i_clk_dmtd),
+      .i_rst_n      (i_dmtd_rst_n),
+      .i_sampled_clk(i_clk_ref),
+      .i_enable     (enable),
+      .i_glitch     (glitch_r),
+      .i_count      (count_r),
+      .i_lost_limit (lost_limit),
+      .i_period_low (ref_low),
+      .i_period_high(ref_high),
+      .o_edge       (ref_edge),
+      .o_tag        (ref_tag),
+      .o_period     (ref_period),
+      .o_outside    (ref_outside),
+      .o_lost       (ref_lost)
+  );
+
+  mrl_tts_dmtd_beat u_local_beat (
+      .i_clk        (i_clk_dmtd),
+      .i_rst_n      (i_dmtd_rst_n),
+      .i_sampled_clk(i_clk),
+      .i_enable     (enable),
+      .i_glitch     (glitch_r),
+      .i_count      (count_r),
+      .i_lost_limit (lost_limit),
+      .i_period_low (local_low),
+      .i_period_high(local_high),
+      .o_edge       (local_edge),
+      .o_tag        (local_tag),
+      .o_period     (local_period),
+      .o_outside    (local_outside),
+      .o_lost       (local_lost)
+  );
+
+  // Phase and average
+  mrl_tts_dmtd_phase u_phase (
+      .i_clk          (i_clk_dmtd),
+      .i_rst_n        (i_dmtd_rst_n),
+      .i_enable       (enable),
+      .i_k            (k_r),
+      .i_m            (m_r),
+      .i_ref_edge     (ref_edge),
+      .i_ref_tag      (ref_tag[PHASE_W-1:0]),
+      .i_ref_lost     (ref_lost),
+      .i_ref_period   (ref_period),
+      .i_ref_outside  (ref_outside),
+      .i_local_tag    (local_tag[PHASE_W-1:0]),
+      .i_local_lost   (local_lost),
+      .i_local_period (local_period),
+      .i_local_outside(local_outside),
+      .o_valid        (result_valid),
+      .i_ready        (result_ready),
+      .o_result       (result)
+  );
+
+  // Results to the core
+  mrl_cdc_handshake #(
+      .WIDTH($bits(tts_dmtd_result_t))
+  ) u_crossing (
+      .i_src_clk  (i_clk_dmtd),
+      .i_src_rst_n(i_dmtd_rst_n),
+      .i_src_valid(result_valid),
+      .i_src_data (result),
+      .o_src_ready(result_ready),
+      .i_dst_clk  (i_clk),
+      .i_dst_rst_n(i_rst_n),
+      .o_dst_valid(o_result_valid),
+      .o_dst_data (o_result)
+  );
+
+  // Levels to the core. The lost flags read 1 from a core reset until the helper is heard.
+  mrl_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_lost_ref_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(ref_lost),
+      .o_sync (lost_ref_sync)
+  );
+
+  mrl_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_lost_local_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(local_lost),
+      .o_sync (lost_local_sync)
+  );
+
+  mrl_sync u_mismatch_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(ref_outside),
+      .o_sync (mismatch_sync)
+  );
+
+  mrl_sync u_local_range_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(local_outside),
+      .o_sync (local_range_sync)
+  );
+
+  assign o_lost     = lost_ref_sync || lost_local_sync;
+  assign o_mismatch = mismatch_sync;
+
+`ifndef SYNTHESIS
+  // A result reaches the core at most once per beat
+  property p_result_spacing;
+    @(posedge i_clk) disable iff (!i_rst_n) o_result_valid |=> !o_result_valid;
+  endproperty
+  a_result_spacing :
+  assert property (p_result_spacing);
+
+  // The copied fields hold for the whole run
+  property p_fields_held;
+    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) enable |-> $stable(
+        {k_r, m_r, glitch_r}
+    );
+  endproperty
+  a_fields_held :
+  assert property (p_fields_held);
+
+  // The copy matches the register when it is taken
+  property p_fields_copied;
+    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) $rose(
+        enable
+    ) |-> {k_r, m_r, glitch_r} == {ctrl_k, ctrl_m, ctrl_glitch};
+  endproperty
+  a_fields_copied :
+  assert property (p_fields_copied);
+`endif
+
+endmodule
