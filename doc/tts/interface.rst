@@ -506,7 +506,8 @@ In DDMTD mode the first update after a start or a resume aligns the target: K = 
 ``SERVO_SETPOINT`` + 2^15) >> 16 whole cycles, the goal is ``SERVO_SETPOINT`` + K·2^16, and G = U_avg,
 so that update has e = 0. At every later update G first moves toward the goal by at most
 ``SERVO_SETPOINT_SLEW`` (0 moves it all the way), then e is formed. The goal follows later writes of
-``SERVO_SETPOINT`` with the same K.
+``SERVO_SETPOINT`` with the same K. The goal, G and e are taken modulo 2^48, and G moves in the
+direction of goal − G read as a signed 48-bit number.
 
 Filter
 ------
@@ -523,10 +524,14 @@ bits below the output unit.
   and J keeps its value (anti-windup)
 
 The output is 32 bits signed. In the DCO actuator mode ``o_dco_word`` is the output saturated to 24
-bits, and ``o_dco_valid`` is high for one cycle when it is loaded. In the rate actuator mode the
-output is the servo rate Rs in the time-of-day addend, in 2^-32 ns per cycle, and ``o_dco_word``
-holds its last value. An update's output is loaded a fixed number of cycles after its measurement,
-stated in the servo design document, and the servo takes the next update at any time after that.
+bits, and ``o_dco_valid`` is high for one cycle when it is loaded. The output is loaded by an update
+that runs the filter, on the entry into HOLDOVER, and in IDLE on the entry and on each write of
+``SERVO_PRESET`` or ``SERVO_CTRL``. In the rate actuator mode the output is the servo rate Rs in the
+time-of-day addend in every state but IDLE, in 2^-32 ns per cycle, and ``o_dco_word`` holds its last
+value. An update's output is loaded a fixed number of cycles after its measurement, stated in the
+servo design document, and the servo takes the next update at any time after that. An update that
+arrives earlier is dropped, and so is an update in flight when the state changes or when a fault of
+the selected source or ``HOLD`` is present.
 
 States
 ------
@@ -539,7 +544,7 @@ IDLE         ``SERVO_CTRL.RUN`` is 0. The output is ``SERVO_PRESET``, J = ``SERV
 TRACK        Updates run the filter. After L (``SERVO_COUNTS.LOCK``) consecutive updates with
              |e| ≤ ``SERVO_LOCK_THRESHOLD`` the state is LOCKED.
 LOCKED       Updates run the filter, and H = H + ((y_out·2^16 − H) >> ``SERVO_COUNTS.AVERAGE``) after
-             each. An update with |e| > ``SERVO_UNLOCK_THRESHOLD`` returns to TRACK.
+             each that runs it. An update with |e| > ``SERVO_UNLOCK_THRESHOLD`` returns to TRACK.
 HOLDOVER     The output is H >> 16 and J is frozen. A good update is one of the selected source while
              its fault is absent and ``SERVO_CTRL.HOLD`` is 0. After R (``SERVO_COUNTS.RESUME``)
              consecutive good updates the state is TRACK with J = H, and the DDMTD target is
@@ -560,6 +565,12 @@ pulse       no pulse stamp for ``SERVO_PULSE_TIMEOUT`` cycles since the last one
 firmware    no error write for ``SERVO_FW_TIMEOUT`` cycles since the last one or the start
 =========== ================================================================================
 
+A timeout fault is present in a cycle in which no event of its source arrives and the last event,
+the start or the end of the core reset is at least the timeout's number of cycles earlier. The
+events are every DDMTD result, with or without ``average_valid``, every pulse stamp and every
+accepted write of ``SERVO_FW_ERROR_HI``. An update therefore clears its own source's timeout, and it
+is good when the source has no other fault. A fault present in a cycle moves the state in the next.
+
 A fault of a source that is not selected is shown in ``SERVO_STATE`` and changes nothing else. Every
 state change raises ``SERVO_STATE``. Entering and leaving LOCKED raise ``LOCK_GAINED`` and
 ``LOCK_LOST``, entering and leaving HOLDOVER raise ``HOLD_ENTERED`` and ``HOLD_LEFT``.
@@ -570,7 +581,8 @@ Step
 In the pulse and firmware modes with ``SERVO_CTRL.STEP`` set, the first update with
 |e| > ``SERVO_STEP_THRESHOLD`` steps the time of day by D = e (when |e| < S·2^16) instead of running
 the filter, and raises ``SERVO_STEP``. No further step is made until the servo is started again. An
-error too large to step sets ``SERVO_STATE.STEP_RANGE``, uses up the step and runs the filter.
+error too large to step sets ``SERVO_STATE.STEP_RANGE``, uses up the step and runs the filter. A start
+clears ``STEP_USED`` and ``STEP_RANGE``. Updates in HOLDOVER never step.
 
 Servo registers
 ---------------
@@ -602,7 +614,8 @@ Offset Name                   Access Reset        Description
 0x334  SERVO_FW_ERROR_LO      RW     0            Firmware error, bits 31:0
 0x338  SERVO_FW_ERROR_HI      RW     0            Bits 15:0, firmware error bits 47:32. The write
                                                   makes an update, refused unless ``SOURCE`` is
-                                                  firmware
+                                                  firmware and refused while an update is in
+                                                  flight
 0x33C  SERVO_FW_TIMEOUT       RW     125000000    Firmware update timeout, cycles
 0x340  SERVO_PULSE_TIMEOUT    RW     137500000    Pulse timeout, cycles
 0x344  SERVO_DMTD_TIMEOUT     RW     262144       DDMTD result timeout, cycles
