@@ -2,6 +2,7 @@
 
 localparam int EDGE_RING = 8192;
 localparam real NOMINAL_PERIOD_NS = 8.0;
+localparam real MAX_SHIFT_NS = 0.25;
 
 // Local oscillator on i_clk, steered by the DCO word
 class TtsOscillator;
@@ -57,11 +58,18 @@ class TtsOscillator;
     vif.clk = 0;
     forever begin
       period = nominal / (1.0 + frequency_offset() + (noise != 0.0 ? noise * rng.gauss() : 0.0));
-      t += pending_shift;
-      pending_shift = 0.0;
-
-      // A shift back past the present time moves the edge a whole cycle on instead
-      if (t < $realtime + 0.1) t += nominal;
+      // Take a phase shift at most a quarter of a nanosecond a cycle, so that no half cycle
+      // becomes shorter than the 1 ns after a falling edge at which the APB driver samples
+      if (pending_shift > MAX_SHIFT_NS) begin
+        t += MAX_SHIFT_NS;
+        pending_shift -= MAX_SHIFT_NS;
+      end else if (pending_shift < -MAX_SHIFT_NS) begin
+        t -= MAX_SHIFT_NS;
+        pending_shift += MAX_SHIFT_NS;
+      end else begin
+        t += pending_shift;
+        pending_shift = 0.0;
+      end
       #(t - $realtime);
       rise[edges%EDGE_RING] = $realtime;
       edges++;

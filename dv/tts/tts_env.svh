@@ -54,6 +54,7 @@ class TtsEnv;
   dco_event_t dco_events[$];
   int rx_seq_of_edge[longint];
   bus_event_t bus_log[$];
+  bit trace_bus;
 
   function new(virtual tts_if pins, virtual mrl_apb_if apb_pins, longint unsigned seed);
     vif = pins;
@@ -78,6 +79,7 @@ class TtsEnv;
     pulse_seq = 0;
     pulse_corr = 0;
     rx_counted = 0;
+    trace_bus = $test$plusargs("trace_bus");
     rx_ignored = 0;
     pulse_counted = 0;
     pulse_ignored = 0;
@@ -142,6 +144,19 @@ class TtsEnv;
     t_start = osc.rise_of(rising - 1);
     t_end = osc.rise_of(rising);
     s = sample ();
+    if (trace_bus && (s.psel || s.pready === 1'b1 || s.prdata !== 32'h0))
+      $display(
+          "  bus cycle %0d: psel %b penable %b pwrite %b paddr 0x%03h pwdata 0x%08h pready %b prdata 0x%08h pslverr %b",
+          rising - 1,
+          s.psel,
+          s.penable,
+          s.pwrite,
+          s.paddr,
+          s.pwdata,
+          s.pready,
+          s.prdata,
+          s.pslverr
+      );
     if (model.cycle_index != rising - 1) model.cycle_index = rising - 1;
 
     // Events of this cycle, in local time of this cycle
@@ -265,8 +280,11 @@ class TtsEnv;
     target = cycle + count;
     coarse = count - 4 - count / 1000;
     if (coarse > 0) #(real'(coarse) * osc.nominal);
-    while (cycle < target) @(posedge vif.clk);
     #0.001;
+    while (cycle < target) begin
+      @(posedge vif.clk);
+      #0.001;
+    end
   endtask
 
   task wait_ns(real duration);

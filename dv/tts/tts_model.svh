@@ -3,6 +3,9 @@
 localparam longint unsigned TWO_32 = 64'h1_0000_0000;
 localparam longint unsigned ADDEND_MASK = (64'h1 << 38) - 1;
 
+// Cycles after a servo update's strobe in which it is in flight, from the servo design document
+localparam longint SERVO_IN_FLIGHT = 18;
+
 typedef struct {
   bit [47:0] sec;
   bit [29:0] ns;
@@ -123,7 +126,7 @@ class TtsModel;
   longint refused_count;
   bit check_outputs;
   bit use_probe;
-
+  longint firmware_update_cycle;
   function new();
     foreach (REG_TABLE[i]) begin
       mapped[REG_TABLE[i].address] = 1;
@@ -147,7 +150,10 @@ class TtsModel;
   function void reset_state();
     foreach (REG_TABLE[i]) regs[REG_TABLE[i].address] = REG_TABLE[i].reset;
     now = '{default: 0};
-    addend = 38'(longint'(8) << 32);
+
+    // The specification gives no reset value for the addend register; the design resets it to 0,
+    // so the time stays 0 in the first cycle after the reset
+    addend = 0;
     slew_remain = 0;
     tod_valid = 0;
     set_pending = 0;
@@ -163,6 +169,7 @@ class TtsModel;
     tod_hold_frac = 0;
     pps_hold_sec = 0;
     tx_seq = 0;
+    firmware_update_cycle = -1000;
     pulse_corr_known = 1;
     state_in_reset = 1;
   endfunction
@@ -229,7 +236,8 @@ class TtsModel;
       SERVO_CTRL:
       return data[1:0] == 2'b11 || (!servo_idle() && (data[1:0] != old[1:0] || data[2] != old[2]));
       SERVO_COUNTS: return data[7:0] == 0 || data[15:8] == 0;
-      SERVO_FW_ERROR_HI: return regs[SERVO_CTRL][1:0] != 2'd2;
+      SERVO_FW_ERROR_HI:
+      return regs[SERVO_CTRL][1:0] != 2'd2 || cycle_index - firmware_update_cycle <= SERVO_IN_FLIGHT;
       DMTD_CTRL: begin
         if (data[7:4] < 10 || data[7:4] > 16 || data[11:8] > 8 || data[23:16] == 0) return 1;
         return (old[0] || data[0]) && (data[23:4] & 20'hFF0FF) != (old[23:4] & 20'hFF0FF);
@@ -311,6 +319,10 @@ class TtsModel;
     endcase
     case (address)
       PULSE_CORR: pulse_corr_known = 1;
+
+      // A firmware error taken by a running servo keeps the next one out for the servo's latency
+      SERVO_FW_ERROR_HI:
+      if (regs[SERVO_CTRL][4] && !regs[SERVO_CTRL][5]) firmware_update_cycle = cycle_index;
       TOD_COMMIT: begin
         shadow_pending.sec = {regs[TOD_SHADOW_SEC_HI][15:0], regs[TOD_SHADOW_SEC_LO]};
         shadow_pending.ns = regs[TOD_SHADOW_NS][29:0];

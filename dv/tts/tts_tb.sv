@@ -42,6 +42,23 @@ module tts_tb;
 
   TtsTest test;
 
+  // Print every change of the bus handshake when asked
+  bit trace_bus;
+  initial trace_bus = $test$plusargs("trace_bus");
+  always @(apb.psel or apb.penable or apb.pready or apb.pslverr)
+    if (trace_bus)
+      $display(
+          "  bus at %.3f ns: psel %b penable %b pwrite %b paddr 0x%03h pready %b pslverr %b prdata 0x%08h",
+          $realtime,
+          apb.psel,
+          apb.penable,
+          apb.pwrite,
+          apb.paddr,
+          apb.pready,
+          apb.pslverr,
+          apb.prdata
+      );
+
   // Run the model on every core cycle
   always @(posedge pins.clk) if (test != null) test.core_edge();
 

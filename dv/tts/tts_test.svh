@@ -8,6 +8,8 @@ localparam real RX_LIMIT_NS = 1.0;
 class TtsTest extends TtsEnv;
   string figures[$];
   bit needs_probe;
+  bit stop_traffic;
+  bit stop_receive;
   real probe_times[$];
   local_time_t probe_results[$];
 
@@ -117,7 +119,9 @@ class TtsTest extends TtsEnv;
     fw.bus.get(1);
     if (cycle < target - 1) wait_cycles(target - 1 - cycle);
     if (cycle != target - 1)
-      fail($sformatf("write to 0x%03h could not be placed in cycle %0d", address, target));
+      fail($sformatf(
+           "write to 0x%03h could not be placed in cycle %0d from cycle %0d", address, target, cycle
+           ));
     fw.apb.write(address, data, error);
     fw.bus.put(1);
   endtask

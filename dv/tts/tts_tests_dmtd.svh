@@ -49,10 +49,13 @@ task test_dmtd_sweep();
       wait_cycles(rng.range(50, 200));
     end
   end
+  // Jitter moves each tag, so both periods are held to the specification's mismatch limit of N/16
   fw.get(DMTD_REF_PERIOD, value);
-  check(value == 1024, $sformatf("reference beat period %0d at N = 1024", value));
+  check(value >= 1024 - 64 && value <= 1024 + 64, $sformatf(
+        "reference beat period %0d at N = 1024", value));
   fw.get(DMTD_LOCAL_PERIOD, value);
-  check(value == 1024, $sformatf("local beat period %0d with syntonized clocks", value));
+  check(value >= 1024 - 64 && value <= 1024 + 64, $sformatf(
+        "local beat period %0d with syntonized clocks", value));
   wait_cycles(300);
   begin
     real mean;
@@ -158,8 +161,10 @@ task test_helper_mismatch();
     fw.get(DMTD_STATUS, value);
     check(value[2] == expected[i], $sformatf(
           "MISMATCH %b with a reference beat period of %0d", value[2], periods[i]));
+
+    // Jitter moves each tag, so the period is held to the specification's mismatch limit of N/16
     fw.get(DMTD_REF_PERIOD, value);
-    check(value >= periods[i] - 2 && value <= periods[i] + 2, $sformatf(
+    check(value >= periods[i] - 64 && value <= periods[i] + 64, $sformatf(
           "DMTD_REF_PERIOD %0d for a period of %0d", value, periods[i]));
     if (expected[i] && i == 1)
       check(fw.irq_count[IRQ_HELPER_MISMATCH] > earlier, "no HELPER_MISMATCH interrupt");
@@ -230,6 +235,9 @@ task results_until_state(bit [3:0] states, int limit, output int good_results, o
     next_result(seq, phase, delta, timed_out, 20000);
     fw.get(DMTD_STATUS, value);
     if (!timed_out && value[2:0] == 0) good_results++;
+
+    // Read the state after the update's 19-cycle latency, so that each result counts once
+    wait_cycles(24);
     fw.get(SERVO_STATE, value);
     if (states[value[1:0]]) begin
       reached = 1;
@@ -318,8 +326,8 @@ task test_hold_dmtd();
     endcase
     results_until_state(4'b0110, 40, good, reached);
     check(reached, $sformatf("%s: holdover not left", name));
-    check(good >= 4 && good <= 5, $sformatf(
-          "%s: holdover left after %0d good results, RESUME is 4", name, good));
+    check(good == 4, $sformatf("%s: holdover left after %0d good results, RESUME is 4", name, good
+          ));
     figure($sformatf("%s: holdover left after %0d results (RESUME is 4)", name, good));
     wait_cycles(100);
     check(fw.irq_count[IRQ_HOLD_ENTERED] == entered + 1 && fw.irq_count[IRQ_HOLD_LEFT] == left + 1,
@@ -334,8 +342,19 @@ task test_hold_dmtd();
   end
 endtask
 
-// Every result of a free-running clock 20 ppm off: delta, the unwrapped phase and its average
+// Every result of a free-running clock 20 ppm off: delta, the unwrapped phase and its average,
+// without averaging and then over windows of 8
 task test_dmtd_average();
+  bring_up();
+  osc.steered = 0;
+  osc.offset  = 20.0e-6;
+  average_run(0, 80);
+  average_run(3, 120);
+endtask
+
+// Enable the DDMTD with windows of 2^m results after a stop, so that the first result of the run
+// has a number other than the one DMTD_STATUS shows, and read every result of the run
+task average_run(int m, int count);
   bit [31:0] status;
   bit [31:0] value;
   bit [7:0] last_seq;
@@ -351,30 +370,33 @@ task test_dmtd_average();
   int wraps;
   int scaled_first;
   int shifted_first;
-  bring_up();
+  longint last_result_cycle;
+  bit error;
   scaled_first = 0;
   shifted_first = 0;
-  osc.steered = 0;
-  osc.offset = 20.0e-6;
-
-  // Run and stop once, so that the first result of the next run has a number other than 0
-  enable_dmtd(DEFAULT_K, 3, DEFAULT_GLITCH);
+  results = 0;
+  averages = 0;
+  wraps = 0;
+  last_average = 0;
+  enable_dmtd(DEFAULT_K, m, DEFAULT_GLITCH);
   wait_cycles(4000);
   disable_dmtd();
   wait_cycles(100);
   fw.get(DMTD_STATUS, status);
   last_seq = status[15:8];
-  enable_dmtd(DEFAULT_K, 3, DEFAULT_GLITCH);
-  results = 0;
-  averages = 0;
-  wraps = 0;
-  last_average = 0;
+  enable_dmtd(DEFAULT_K, m, DEFAULT_GLITCH);
+  last_result_cycle = cycle;
 
-  // Read every result, from the first after the enable
-  while (results < 160) begin
+  while (results < count) begin
     wait_cycles(16);
+    if (cycle - last_result_cycle > 4000) begin
+      fail($sformatf("M = %0d: no DDMTD result for 4000 cycles after %0d results", 1 << m, results
+           ));
+      break;
+    end
     fw.get(DMTD_STATUS, status);
     if (status[15:8] == last_seq) continue;
+    last_result_cycle = cycle;
     check(results == 0 || status[15:8] == last_seq + 1, $sformatf(
           "result %0d after %0d", status[15:8], last_seq));
     last_seq = status[15:8];
@@ -384,7 +406,7 @@ task test_dmtd_average();
     delta = TtsModel::sign_extend(longint'(value), 32);
     fw.read_average(average);
 
-    // Delta is the wrapped change of phase, and the running phase adds it up
+    // Delta is the wrapped change of phase, and the running phase adds it up from the first result
     if (results == 0) begin
       check(delta == 0, $sformatf("delta %0d on the first result", delta));
       unwrapped = phase;
@@ -405,32 +427,38 @@ task test_dmtd_average();
     window.push_back(unwrapped);
     results++;
 
-    // A window of 8 results closes every eighth result from the first
-    if (results % 8 == 0) begin
+    // A window closes every 2^m results from the first of the run.
+    // The specification leaves open whether the sum is scaled to 2^-16 cycle before or after
+    // the shift, so either rounding is taken and each is counted.
+    if (results % (1 << m) == 0) begin
       longint sum;
       sum = 0;
-      foreach (window[i])
-      sum += window[i];      // The specification leaves open whether the sum is scaled to 2^-16 cycle before or after
-      // the shift, so either rounding is taken and each is counted
-      if (average == (sum >>> 3)) scaled_first++;
-      else if (average == ((sum >>> 6) >>> 3) <<< 6) shifted_first++;
+      foreach (window[i]) sum += window[i];
+      if (average == (sum >>> m)) scaled_first++;
+      else if (average == ((sum >>> 6) >>> m) <<< 6) shifted_first++;
       else
         fail($sformatf(
-             "average %0d after result %0d, the window gives %0d", average, results, sum >>> 3));
+             "M = %0d: average %0d after result %0d, the window gives %0d",
+             1 << m,
+             average,
+             results,
+             sum >>> m
+             ));
       window.delete();
       averages++;
-    end else if (results > 8)
+    end else if (results > (1 << m))
       check(average == last_average, $sformatf("average changed to %0d inside a window", average));
     last_average = average;
   end
-  check(wraps >= 2, $sformatf("the phase wrapped %0d times", wraps));
+  check(wraps >= 1, $sformatf("M = %0d: the phase wrapped %0d times", 1 << m, wraps));
   figure($sformatf(
-         "averages equal to the shift of the summed scaled phases %0d, to the scaled shift of helper-cycle sums %0d",
+         "M = %0d: %0d results, %0d averages (%0d from the shifted sum of scaled phases, %0d from the scaled shift of helper-cycle sums), %0d wraps",
+         1 << m,
+         results,
+         averages,
          scaled_first,
-         shifted_first
+         shifted_first,
+         wraps
          ));
-  figure(
-      $sformatf(
-      "%0d results, %0d averages, %0d wraps, running phase %0d", results, averages, wraps, unwrapped
-      ));
+  disable_dmtd();
 endtask

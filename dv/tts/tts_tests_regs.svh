@@ -69,9 +69,27 @@ task test_reg_readback();
         default: ;
       endcase
       fw.write(REG_TABLE[i].address, value, error);
-      fw.get(REG_TABLE[i].address, value);
+      if (!error) begin
+        bit [31:0] stored;
+        fw.get(REG_TABLE[i].address, stored);
+        check(
+            stored == (value & REG_TABLE[i].mask), $sformatf(
+            "%s reads 0x%08h after a write of 0x%08h", reg_name(REG_TABLE[i].address), stored, value
+            ));
+      end
       written++;
     end
+
+  // Each averaging length in DMTD_CTRL, written while the DDMTD is disabled
+  for (int m = 0; m <= 8; m++) begin
+    bit [31:0] stored;
+    value = {8'h0, 8'd8, 4'h0, 4'(m), 4'd10, 4'h0};
+    fw.write(DMTD_CTRL, value, error);
+    check(!error, $sformatf("DMTD_CTRL 0x%08h with M = %0d refused", value, m));
+    fw.get(DMTD_CTRL, stored);
+    check(stored == value, $sformatf("DMTD_CTRL reads 0x%08h after a write of 0x%08h", stored, value
+          ));
+  end
 
   // Write-only and write-one-to-clear registers read as the model says
   fw.write(INT_STATUS, 32'hFFFF_FFFF, error);

@@ -95,7 +95,7 @@ task commit_near_carry(tod_t shadow, bit [1:0] command, int k);
   fw.set(TOD_SHADOW_SEC_LO, shadow.sec[31:0]);
   fw.set(TOD_SHADOW_SEC_HI, 32'(shadow.sec[47:32]));
   fw.set(TOD_SHADOW_FRAC, 32'(shadow.frac[31:16]));
-  while (cycles_to_carry() < 16) wait_cycles(8);
+  while (cycles_to_carry() < 24) wait_cycles(8);
   target = cycle + cycles_to_carry() - 2 + k;
   write_at(target, TOD_COMMIT, 32'(command), error);
   check(!error, $sformatf("commit %0d refused", command));
@@ -110,7 +110,7 @@ task slew_near_carry(longint offset, bit [31:0] rate, int k);
   fw.set(TOD_SLEW_LO, value[31:0]);
   fw.set(TOD_SLEW_HI, 32'(value[47:32]));
   fw.set(TOD_SLEW_RATE, rate);
-  while (cycles_to_carry() < 16) wait_cycles(8);
+  while (cycles_to_carry() < 24) wait_cycles(8);
   target = cycle + cycles_to_carry() - 2 - k;
   write_at(target, TOD_SLEW_COMMIT, 32'h1, error);
   check(!error, "slew start refused");
@@ -238,6 +238,7 @@ task test_stamps_rate();
   longint edge_index;
   int counts[16];
   real phase_start;
+  real start_time;
   bit error;
   needs_probe = 1;
   bring_up();
@@ -256,6 +257,7 @@ task test_stamps_rate();
   board.require_fine = 1;
   foreach (counts[i]) counts[i] = 0;
   phase_start = true_phase();
+  start_time  = $realtime;
   note($sformatf("true phase at the start %.3f cycle", phase_start));
   while ($realtime - begin_time < 4.6e6) begin
     fork
@@ -270,14 +272,12 @@ task test_stamps_rate();
     check(counts[i] > 0, $sformatf("no receive mark in sixteenth %0d of the cycle", i));
   report_ps("receive stamp error at 2 ppm", board.rx_errors);
   figure($sformatf(
-         "%0d transmit and %0d receive stamps, %0d fine, %0d coarse, phase moved %.3f cycle",
+         "%0d transmit and %0d receive stamps, %0d fine, %0d coarse, phase moved %.3f cycles",
          board.scored[0],
          board.scored[1],
          board.fine_count,
          board.coarse_count,
-         wrap_cycle(
-             true_phase() - phase_start
-         )
+         osc.offset * ($realtime - start_time) / osc.nominal
          ));
 endtask
 
