@@ -371,7 +371,9 @@ task average_run(int m, int count);
   int scaled_first;
   int shifted_first;
   longint last_result_cycle;
-  bit error;
+  real drift;
+  real lag;
+  drift = osc.offset * real'((1 << DEFAULT_K) + 1);
   scaled_first = 0;
   shifted_first = 0;
   results = 0;
@@ -420,9 +422,15 @@ task average_run(int m, int count);
       if (phase - previous_phase > 32768 || phase - previous_phase < -32768) wraps++;
       unwrapped += delta;
     end
-    check(wrap_cycle(real'(phase) / 65536.0 - true_phase()) * osc.nominal < 0.08 && wrap_cycle(
-          real'(phase) / 65536.0 - true_phase()) * osc.nominal > -0.08, $sformatf(
-          "phase %0d, true %.4f cycle", phase, true_phase()));
+    // The result is up to a beat old, so it lags the true phase by up to a beat's drift
+    lag = wrap_cycle(true_phase() - real'(phase) / 65536.0);
+    check(lag > -0.01 && lag < 1.2 * drift + 0.01, $sformatf(
+          "phase %0d lags the true phase %.4f by %.4f cycle, a beat drifts %.4f",
+          phase,
+          true_phase(),
+          lag,
+          drift
+          ));
     previous_phase = phase;
     window.push_back(unwrapped);
     results++;
