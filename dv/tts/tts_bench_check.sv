@@ -102,42 +102,44 @@ module tts_bench_check;
     model.check_outputs = 0;
     model.state_in_reset = 0;
 
-    // A write in cycle 0 holds from cycle 1; 8 ns a cycle carries at cycle 125
+    // The addend resets to 0, so T(1) is still 0 and T(c) is 8 (c - 1) ns; a write in cycle 1
+    // holds from cycle 2, and the carry comes in cycle 126
+    step(model);
     step(model, 1, TOD_SECOND, 32'd1000);
-    expect_true(model.now.ns == 8 && model.now.sec == 0, "T(1) is 8 ns");
-    run_to(model, 125);
+    expect_true(model.now.ns == 8 && model.now.sec == 0, "T(2) is 8 ns");
+    run_to(model, 126);
     expect_true(model.now.sec == 1 && model.now.ns == 0, $sformatf(
-                "T(125) %0d s %0d ns", model.now.sec, model.now.ns));
+                "T(126) %0d s %0d ns", model.now.sec, model.now.ns));
     expect_true(!model.pps, "no edge with PPS disabled");
 
-    // PPS enabled from cycle 126, width 3: high in cycles 250 to 252
+    // PPS enabled from cycle 127, width 3: high in cycles 251 to 253
     step(model, 1, PPS_CTRL, 32'h1);
     step(model, 1, PPS_WIDTH, 32'd3);
-    run_to(model, 250);
-    expect_true(model.pps && model.pps_count == 1 && model.residual == 0, "edge in cycle 250");
-    run_to(model, 252);
-    expect_true(model.pps, "high in cycle 252");
+    run_to(model, 251);
+    expect_true(model.pps && model.pps_count == 1 && model.residual == 0, "edge in cycle 251");
     run_to(model, 253);
-    expect_true(!model.pps, "low in cycle 253");
+    expect_true(model.pps, "high in cycle 253");
+    run_to(model, 254);
+    expect_true(!model.pps, "low in cycle 254");
 
-    // Half a nanosecond more from cycle 255: 40 + 8.5 n reaches 1000.5 at n = 113
+    // Half a nanosecond more from cycle 256: 40 + 8.5 n reaches 1000.5 at n = 113
     step(model, 1, TOD_INCR_FRAC, 32'h8000_0000);
-    expect_true(model.now.ns == 32, "T(254) is 32 ns");
-    run_to(model, 367);
-    expect_true(!model.pps && model.now.ns == 992, $sformatf("T(367) %0d ns", model.now.ns));
+    expect_true(model.now.ns == 32, "T(255) is 32 ns");
     run_to(model, 368);
+    expect_true(!model.pps && model.now.ns == 992, $sformatf("T(368) %0d ns", model.now.ns));
+    run_to(model, 369);
     expect_true(model.pps && model.now.sec == 3 && model.residual == 20'h0_8000, $sformatf(
-                "edge in cycle 368 with residual 0x%05h", model.residual));
+                "edge in cycle 369 with residual 0x%05h", model.residual));
 
-    // A commit in cycle 400 acts on T(402) = T(401) + A + D
-    run_to(model, 399);
+    // A commit in cycle 401 acts on T(403) = T(402) + A + D
+    run_to(model, 400);
     step(model, 1, TOD_SHADOW_NS, 32'd100);
     step(model, 1, TOD_COMMIT, 32'h2);
-    expect_true(model.now.ns == 281 && model.now.frac == 0, $sformatf("T(401) %0d ns", model.now.ns
+    expect_true(model.now.ns == 281 && model.now.frac == 0, $sformatf("T(402) %0d ns", model.now.ns
                 ));
     step(model);
     expect_true(model.now.ns == 389 && model.now.frac == 32'h8000_0000, $sformatf(
-                "T(402) %0d ns", model.now.ns));
+                "T(403) %0d ns", model.now.ns));
 
     // A refused commit changes nothing
     step(model, 1, TOD_COMMIT, 32'h3, 1);
