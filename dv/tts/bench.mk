@@ -10,18 +10,18 @@ TTS_TESTS ?= reg_reset reg_readback reg_refusal reg_wide fifo interrupts pps_sec
 TTS_LONG_TESTS ?= pull_in_long
 TTS_CHECK_TESTS := bench_clocks bench_model
 TTS_BENCH_SOURCES := dv/common/mrl_apb_if.sv dv/common/mrl_apb_pkg.sv dv/tts/tts_if.sv dv/tts/tts_bench_pkg.sv
-TTS_BENCH_DEPS := $(TTS_BENCH_SOURCES) $(wildcard dv/tts/*.svh) $(wildcard dv/tts/*.sv)
+TTS_BENCH_DEPS := $(TTS_BENCH_SOURCES) $(wildcard dv/tts/*.svh)
 TTS_FLAGS := --timescale 1ns/1fs -Wno-ZERODLY -Idv/tts
 
 .PHONY: test-tts test-tts-long test-tts-bench build-tts
 
-$(TTS_BUILD)/check/Vtts_bench_check: $(TTS_BENCH_DEPS)
+$(TTS_BUILD)/check/Vtts_bench_check: $(TTS_BENCH_DEPS) dv/tts/tts_bench_check.sv
 	@mkdir -p $(TTS_BUILD)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TTS_FLAGS) --top-module tts_bench_check -Mdir $(TTS_BUILD)/check \
 	  $(TTS_BENCH_SOURCES) dv/tts/tts_bench_check.sv >$(TTS_BUILD)/check_build.log 2>&1 \
 	  || { tail -n 30 $(TTS_BUILD)/check_build.log; echo "FAIL tts.build: Verilator build of the bench check failed"; exit 1; }
 
-$(TTS_BUILD)/obj/Vtts_tb: rtl/mrl_tts.f $(shell cat rtl/mrl_tts.f) $(TTS_BENCH_DEPS)
+$(TTS_BUILD)/obj/Vtts_tb: rtl/mrl_tts.f $(shell cat rtl/mrl_tts.f) $(TTS_BENCH_DEPS) dv/tts/tts_tb.sv $(wildcard dv/tts/tts_probe*.sv)
 	@mkdir -p $(TTS_BUILD)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) $(TTS_FLAGS) --top-module tts_tb -Mdir $(TTS_BUILD)/obj \
 	  -f rtl/mrl_tts.f $(TTS_BENCH_SOURCES) $(wildcard dv/tts/tts_probe*.sv) dv/tts/tts_tb.sv >$(TTS_BUILD)/build.log 2>&1 \
