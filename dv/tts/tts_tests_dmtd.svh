@@ -84,6 +84,7 @@ task test_pull_in(int k, real offset_ppm, real limit_ms);
   bit hold_seen;
   bring_up();
   osc.offset = offset_ppm * 1.0e-6;
+  set_helper_ratio(k);
   fw.set(INT_ENABLE, 32'h3FFF);
   fw.set_handler(1);
   enable_dmtd(k, 0, glitch_for(k));
