@@ -22,6 +22,7 @@ class TtsStampBoard;
   int fine_count;
   int coarse_count;
   bit require_fine;
+  bit require_coarse;
   real rx_errors[$];
   real rx_coarse_errors[$];
   real pulse_errors[$];
@@ -36,9 +37,10 @@ class TtsStampBoard;
       scored[i]  = 0;
       skipped[i] = 0;
     end
-    fine_count   = 0;
+    fine_count = 0;
     coarse_count = 0;
     require_fine = 0;
+    require_coarse = 0;
     rx_errors.delete();
     rx_coarse_errors.delete();
     pulse_errors.delete();
@@ -115,6 +117,9 @@ class TtsStampBoard;
     if (stamp.source == 2'd1) begin
       if (stamp.fine) begin
         fine_count++;
+        if (require_coarse)
+          fail($sformatf("receive stamp %s has the fine flag (cycle %0d)", show(stamp), item.cycle
+               ));
         rx_errors.push_back(error_ns);
         if (error_ns > 1.0 || error_ns < -1.0)
           fail($sformatf(

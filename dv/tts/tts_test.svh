@@ -48,6 +48,7 @@ class TtsTest extends TtsEnv;
       "locked_phase": test_locked_phase();
       "stamps": test_stamps();
       "stamps_rate": test_stamps_rate();
+      "stamps_coarse": test_stamps_coarse();
       "pulse_stamps": test_pulse_stamps();
       "pulse_loop": test_pulse_loop();
       "two_way": test_two_way();

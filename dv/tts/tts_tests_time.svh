@@ -371,3 +371,102 @@ endtask
 function real second_error(local_time_t t, real second);
   return t.ns < second / 2.0 ? t.ns : t.ns - second;
 endfunction
+
+// Coarse receive stamps: the DDMTD disabled, no result yet, a stale result, a lost beat, and an
+// extrapolation beyond 1/8 cycle
+task test_stamps_coarse();
+  longint edge_index;
+  int fine_before;
+  int coarse_before;
+  real offsets_ppm[$];
+  offsets_ppm = '{5.0, 20.0, 40.0, 60.0, 90.0};
+  bring_up();
+  osc.steered = 0;
+  fw.set(RX_DELAY, 32'(rng.range(-655360, 655360)));
+  fw.set(TS_CTRL, 32'h0000_0102);
+  fw.set(INT_ENABLE, 32'h1);
+  fw.set_handler(1);
+
+  // Disabled, then enabled with the helper clock stopped, so no result arrives
+  board.require_coarse = 1;
+  coarse_marks(20);
+  helper.stop();
+  enable_dmtd(DEFAULT_K, 0, DEFAULT_GLITCH);
+  coarse_marks(20);
+
+  // Results, then a stale one: the helper clock stops, so no result comes for more than 2N cycles
+  board.require_coarse = 0;
+  helper.start();
+  wait_cycles(5000);
+  board.require_fine = 1;
+  coarse_marks(10);
+  board.require_fine = 0;
+  helper.stop();
+  wait_cycles(2 * 1024 + 1200);
+  board.require_coarse = 1;
+  coarse_marks(10);
+  board.require_coarse = 0;
+  helper.start();
+  wait_cycles(5000);
+
+  // The lost flag, held up by the helper reset
+  @(posedge vif.clk_dmtd);
+  #0.1;
+  vif.dmtd_rst_n = 0;
+  wait_cycles(20);
+  board.require_coarse = 1;
+  coarse_marks(10);
+  board.require_coarse = 0;
+  @(posedge vif.clk_dmtd);
+  #0.1;
+  vif.dmtd_rst_n = 1;
+  wait_cycles(6000);
+
+  // Fine and coarse counts at lower offsets, where every mark should be fine
+  foreach (offsets_ppm[i]) begin
+    osc.offset = offsets_ppm[i] * 1.0e-6;
+    wait_cycles(6000);
+    fine_before   = board.fine_count;
+    coarse_before = board.coarse_count;
+    coarse_marks(20);
+    figure($sformatf(
+           "at %.0f ppm: %0d fine and %0d coarse receive stamps",
+           offsets_ppm[i],
+           board.fine_count - fine_before,
+           board.coarse_count - coarse_before
+           ));
+  end
+
+  // At 150 ppm a beat moves the phase by 0.15 cycle, so marks late in a beat extrapolate
+  // beyond 1/8 cycle and are coarse, and early ones stay fine
+  osc.offset = 150.0e-6;
+  wait_cycles(6000);
+  fine_before   = board.fine_count;
+  coarse_before = board.coarse_count;
+  coarse_marks(60);
+  check(board.fine_count > fine_before && board.coarse_count > coarse_before, $sformatf(
+        "at 150 ppm: %0d fine and %0d coarse stamps",
+        board.fine_count - fine_before,
+        board.coarse_count - coarse_before
+        ));
+  // At 120 ppm a beat moves the phase by 0.12 cycle, under 1/8 even extrapolated over a whole beat
+  osc.offset = 120.0e-6;
+  wait_cycles(6000);
+  board.require_fine = 1;
+  coarse_marks(30);
+  board.require_fine = 0;
+  wait_cycles(300);
+  report_ps("fine receive stamp error", board.rx_errors);
+  report_ps("coarse receive stamp error", board.rx_coarse_errors);
+  figure($sformatf("%0d fine and %0d coarse receive stamps", board.fine_count, board.coarse_count));
+endtask
+
+// Receive marks a random number of cycles apart
+task coarse_marks(int count);
+  longint edge_index;
+  repeat (count) begin
+    rx_mark(edge_index);
+    wait_cycles(rng.range(30, 200));
+  end
+  wait_cycles(100);
+endtask
