@@ -324,3 +324,56 @@ fixed at its cause unless the last column says it is open.
      - ``acq.strong_xcorr``, ``acq.strong_with_weak``, ``acq.strong_xcorr_1ms``,
        ``acq.cold_timing_check``, and ``acq.strong_with_weak_1ms`` (fails in the model too, see the
        known issues)
+
+Time-transfer and servo core
+----------------------------
+
+The plan of the time-transfer and servo core was reviewed before design work by a reviewer who had
+only the requirements and the plan, with the same method. The core's specification is the time-transfer
+and servo core interface specification, and the rows below name the tests in its benches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The helper-ratio check was applied to the local beat. Its period is N/(1 + ε(N+1)), so a local
+       clock 10 ppm off at N = 2^14 gives 14,077 helper cycles against 16,384. The check tripped on
+       every beat inside the pull-in range, and the servo went to holdover with an empty average.
+     - high
+     - The mismatch check applies to the reference beat, whose period is N exactly when the helper
+       clock is right. The local beat is only checked against the pull-in range of about 1/(4N), and
+       that check raises status only.
+     - ``tts.pull_in``, ``tts.pull_in_long`` in ``make test-tts-long``, ``tts.helper_mismatch``,
+       ``tts_dmtd.ratio_offset``, ``tts_dmtd.mismatch``
+   * - A grandmaster disciplined by the GNSS pulse has no reference clock. The DDMTD then sent nothing,
+       the servo saw a lost reference, entered holdover and never left it, because leaving needed
+       DDMTD results. A lost pulse raised nothing.
+     - high
+     - Holdover is entered on faults of the selected source only: a lost beat or a mismatch in DDMTD
+       mode, a missing pulse in pulse mode, no update within the timeout in firmware mode. Faults of
+       the other sources are status only. A missing pulse raises its own interrupt.
+     - ``tts.hold_pulse``, ``tts.hold_dmtd``, ``tts.hold_firmware``, ``tts_servo.fault_selected``
+   * - The residual port held 16 bits of 2^-16 ns, which covers 1 ns of an 8 ns cycle, so a residual
+       of 2.75 ns came out as 0.75 ns and a delay line after it placed the edge 2 ns early.
+     - high
+     - ``o_pps_fine`` and ``PPS_RESIDUAL`` hold 20 bits, up to 16 ns, and saturate beyond.
+     - ``tts.pps_seconds``
+   * - Receive stamps used the averaged phase, which is up to 3 ms old at N = 2^14 and M = 16. With a
+       2 ppm offset the true phase moved by 2 to 6 ns in that time, and once it crossed the sampling
+       edge the coarse cycle was also 8 ns wrong.
+     - high
+     - Receive stamps use the latest single-beat phase, extrapolated to the mark's cycle by the
+       measured change per beat, and the fine flag is cleared when the extrapolation exceeds 1/8 cycle
+       or the phase is older than two beats.
+     - ``tts.stamps_rate``, ``tts.dmtd_sweep``, ``tts_stamp.rx_offset``
+   * - Pulse stamps sampled on both edges of an 8 ns clock resolve only 4 ns, so a budget of 1 ns for
+       every pulse stamp failed for half of all arrivals.
+     - high
+     - Pulse stamps are centred in their half-cycle interval and held to a quarter cycle. The 1 ns
+       budget applies to transmit and receive stamps. The pulse loop's mean time error is reported,
+       because the GNSS edges dither across the core's clock grid.
+     - ``tts.pulse_stamps``, ``tts.pulse_loop``
