@@ -39,6 +39,7 @@ module mrl_tts_dmtd
   logic                                lost_local_sync;
   logic                                mismatch_sync;
   logic                                local_range_sync;
+  logic                                crossing_open;
 
   // Helper domain
   logic                                enable;
@@ -188,7 +189,10 @@ module mrl_tts_dmtd
       .o_result       (result)
   );
 
-  // Results to the core
+  // Results to the core. The crossing's destination is held in reset while disabled, so a result
+  // in flight at a core reset or a disable is dropped whole.
+  assign crossing_open = i_rst_n && ctrl_enable;
+
   mrl_cdc_handshake #(
       .WIDTH($bits(tts_dmtd_result_t))
   ) u_crossing (
@@ -198,7 +202,7 @@ module mrl_tts_dmtd
       .i_src_data (result),
       .o_src_ready(result_ready),
       .i_dst_clk  (i_clk),
-      .i_dst_rst_n(i_rst_n),
+      .i_dst_rst_n(crossing_open),
       .o_dst_valid(o_result_valid),
       .o_dst_data (o_result)
   );

@@ -23,10 +23,10 @@ module mrl_tts_dmtd_beat
   logic                    opposite;
   logic                    run_done;
   logic                    rising;
+  logic                    reported;
   logic [DMTD_COUNT_W-1:0] edge_tag;
   logic [DMTD_COUNT_W-1:0] span;
   logic [    PERIOD_W-1:0] period;
-  logic                    outside;
 
   logic                    level_r;
   logic [    GLITCH_W-1:0] run_r;
@@ -35,7 +35,9 @@ module mrl_tts_dmtd_beat
   logic [DMTD_COUNT_W-1:0] tag_r;
   logic [    PERIOD_W-1:0] silence_r;
   logic                    lost_r;
+  logic                    rearm_r;
   logic [    PERIOD_W-1:0] period_r;
+  logic                    measured_r;
   logic                    outside_r;
 
   // Sample the clock. This flop's data path is the one untimed path of the method.
@@ -50,12 +52,12 @@ module mrl_tts_dmtd_beat
   assign opposite = beat != level_r;
   assign run_done = opposite && GLITCH_W'(run_r + 1'b1) == i_glitch;
   assign rising   = run_done && beat;
+  assign reported = rising && !rearm_r;
   assign edge_tag = run_r == '0 ? i_count : start_r;
 
   // Measure the period between two edges of one run
   assign span     = edge_tag - tag_r;
   assign period   = |span[DMTD_COUNT_W-1:PERIOD_W] ? '1 : span[PERIOD_W-1:0];
-  assign outside  = period < i_period_low || period > i_period_high;
 
   // Start declared high, so that a beat already high at enable makes no edge
   always_ff @(posedge i_clk) begin
@@ -78,37 +80,52 @@ module mrl_tts_dmtd_beat
     end
   end
 
-  // Tag edges, time out a silent beat
+  // Tag edges, time out a silent beat. The first rise after a loss is not reported, because a
+  // clock that stopped low and starts again makes a rising step anywhere in the beat.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      edge_r    <= 1'b0;
-      tag_r     <= '0;
-      silence_r <= '0;
-      lost_r    <= 1'b1;
-      period_r  <= '0;
-      outside_r <= 1'b0;
+      edge_r     <= 1'b0;
+      tag_r      <= '0;
+      silence_r  <= '0;
+      lost_r     <= 1'b1;
+      rearm_r    <= 1'b0;
+      period_r   <= '0;
+      measured_r <= 1'b0;
     end else if (!i_enable) begin
       edge_r    <= 1'b0;
       silence_r <= '0;
       lost_r    <= 1'b1;
+      rearm_r   <= 1'b0;
       period_r  <= '0;
-      outside_r <= 1'b0;
+      measured_r <= 1'b0;
     end else begin
-      edge_r <= rising;
-      if (rising) begin
+      edge_r     <= reported;
+      measured_r <= reported && !lost_r;
+      if (reported) begin
         tag_r     <= edge_tag;
         silence_r <= '0;
         lost_r    <= 1'b0;
         if (!lost_r) begin
-          period_r  <= period;
-          outside_r <= outside;
+          period_r <= period;
         end
-      end else if (silence_r == i_lost_limit) begin
-        lost_r   <= 1'b1;
-        period_r <= '0;
-      end else begin
+      end else if (silence_r != i_lost_limit) begin
         silence_r <= silence_r + 1'b1;
+      end else if (!lost_r) begin
+        lost_r   <= 1'b1;
+        rearm_r  <= 1'b1;
+        period_r <= '0;
+      end else if (rising) begin
+        rearm_r <= 1'b0;
       end
+    end
+  end
+
+  // Judge a measured period a cycle later, to keep the compare out of the subtraction's cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      outside_r <= 1'b0;
+    end else if (measured_r) begin
+      outside_r <= period_r < i_period_low || period_r > i_period_high;
     end
   end
 
@@ -128,7 +145,7 @@ module mrl_tts_dmtd_beat
 
   // Two edges of one beat are at least two cycles apart
   property p_edge_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_enable) edge_r |-> !rising;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_enable) edge_r |-> !reported;
   endproperty
   a_edge_spacing :
   assert property (p_edge_spacing);
@@ -143,6 +160,13 @@ module mrl_tts_dmtd_beat
   endproperty
   a_lost_after_silence :
   assert property (p_lost_after_silence);
+
+  // An ignored rise only follows a loss
+  property p_rearm_while_lost;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_enable) rearm_r |-> lost_r;
+  endproperty
+  a_rearm_while_lost :
+  assert property (p_rearm_while_lost);
 `endif
 
 endmodule

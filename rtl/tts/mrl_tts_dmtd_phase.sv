@@ -26,6 +26,8 @@ module mrl_tts_dmtd_phase
 );
 
   localparam int SUM_W = UNWRAP_W + DMTD_M_MAX;
+  localparam int SUM_LOW_W = SUM_W / 2;
+  localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
 
   logic                         go;
   logic                         first;
@@ -35,14 +37,19 @@ module mrl_tts_dmtd_phase
   logic        [DMTD_M_MAX-1:0] count_in;
   logic        [DMTD_M_MAX-1:0] window_mask;
   logic signed [  UNWRAP_W-1:0] average;
+  logic signed [     SUM_W-1:0] addend;
 
   logic                         run_r;
   logic                         valid1_r;
   logic                         valid2_r;
   logic                         valid3_r;
+  logic                         valid4_r;
   logic                         first1_r;
   logic                         first2_r;
+  logic                         start3_r;
   logic                         close3_r;
+  logic                         close4_r;
+  logic                         carry3_r;
   logic signed [   PHASE_W-1:0] phase_r;
   logic signed [   PHASE_W-1:0] delta_r;
   logic signed [  UNWRAP_W-1:0] unwrap_r;
@@ -113,23 +120,38 @@ module mrl_tts_dmtd_phase
     end
   end
 
-  // Stage 3: window sum, restarted with every run
+  // Stages 3 and 4: window sum, restarted with every run, in two halves to keep each add short.
+  // Stage 4 reads the running phase of the same result, because results are at least two cycles
+  // apart.
   assign count_in    = first2_r ? '0 : count_r;
   assign window_mask = DMTD_M_MAX'((9'd1 << i_m) - 9'd1);
+  assign addend      = SUM_W'(unwrap_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_r    <= '0;
       count_r  <= '0;
+      start3_r <= 1'b0;
       close3_r <= 1'b0;
-    end else if (valid2_r) begin
-      sum_r    <= count_in == '0 ? SUM_W'(unwrap_r) : sum_r + SUM_W'(unwrap_r);
-      count_r  <= count_in == window_mask ? '0 : count_in + 1'b1;
-      close3_r <= count_in == window_mask;
+      carry3_r <= 1'b0;
+      close4_r <= 1'b0;
+    end else begin
+      if (valid2_r) begin
+        {carry3_r, sum_r[SUM_LOW_W-1:0]} <= (count_in == '0 ? '0 : {1'b0, sum_r[SUM_LOW_W-1:0]}) +
+            {1'b0, addend[SUM_LOW_W-1:0]};
+        count_r <= count_in == window_mask ? '0 : count_in + 1'b1;
+        start3_r <= count_in == '0;
+        close3_r <= count_in == window_mask;
+      end
+      if (valid3_r) begin
+        sum_r[SUM_W-1:SUM_LOW_W] <= (start3_r ? '0 : sum_r[SUM_W-1:SUM_LOW_W]) +
+            addend[SUM_W-1:SUM_LOW_W] + SUM_HIGH_W'(carry3_r);
+        close4_r <= close3_r;
+      end
     end
   end
 
-  // Stage 4: average and the beat state of the result
+  // Stage 5: average and the beat state of the result
   assign average = UNWRAP_W'(sum_r >>> i_m);
 
   always_ff @(posedge i_clk) begin
@@ -141,11 +163,11 @@ module mrl_tts_dmtd_phase
       local_period_r  <= '0;
       mismatch_r      <= 1'b0;
       local_range_r   <= 1'b0;
-    end else if (valid3_r) begin
-      if (close3_r) begin
+    end else if (valid4_r) begin
+      if (close4_r) begin
         average_r <= average;
       end
-      average_valid_r <= close3_r;
+      average_valid_r <= close4_r;
       seq_r           <= seq_r + 1'b1;
       ref_period_r    <= i_ref_period;
       local_period_r  <= i_local_period;
@@ -160,10 +182,12 @@ module mrl_tts_dmtd_phase
       valid1_r <= 1'b0;
       valid2_r <= 1'b0;
       valid3_r <= 1'b0;
+      valid4_r <= 1'b0;
     end else begin
       valid1_r <= go;
       valid2_r <= valid1_r;
       valid3_r <= valid2_r;
+      valid4_r <= valid3_r;
     end
   end
 
@@ -172,14 +196,14 @@ module mrl_tts_dmtd_phase
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
       pending_r <= 1'b0;
-    end else if (valid3_r) begin
+    end else if (valid4_r) begin
       pending_r <= 1'b1;
     end else if (o_valid && i_ready) begin
       pending_r <= 1'b0;
     end
   end
 
-  assign o_valid                = pending_r && !valid1_r && !valid2_r && !valid3_r;
+  assign o_valid                = pending_r && !valid1_r && !valid2_r && !valid3_r && !valid4_r;
 
   assign o_result.seq           = seq_r;
   assign o_result.phase         = phase_r;

@@ -1,0 +1,827 @@
+// DDMTD tests, included in DmtdBench
+
+localparam int SWEEP_STEPS = 64;
+
+// One helper cycle in cycles of the clock
+function real resolution();
+  return 1.0 / real'(1 << k_now);
+endfunction
+
+// Check the latest result's phase against the truth, with an allowance in helper cycles
+function real check_phase(string what, real allowance);
+  real error_cycles;
+  dmtd_record_t record;
+  record = monitor.records[$];
+  error_cycles = phase_error(record);
+  if (DmtdModel::magnitude(error_cycles) >= allowance * resolution())
+    error($sformatf(
+          "%s: phase %0.6f cycles, true %0.6f, error %0.2f helper cycles",
+          what,
+          DmtdModel::phase_cycles(
+              record.result.phase
+          ),
+          true_phase(
+              record.time_ns
+          ),
+          error_cycles / resolution()
+          ));
+  return error_cycles;
+endfunction
+
+// Sweep the reference over a whole cycle in 64 steps, through the wrap at half a cycle
+task test_phase_sweep();
+  int first;
+  real worst;
+  longint unwrap_start;
+  longint unwrap_end;
+  longint expected_advance;
+  dmtd_record_t run[$];
+  start(10, 0.137, 0.0);
+  first = monitor.records.size();
+  configure(10, 0, 1);
+  wait_results(2, 4.0);
+  unwrap_start = 0;
+  worst = 0.0;
+  for (int step = 0; step < SWEEP_STEPS; step++) begin
+    real error_cycles;
+    if (step > 0) ref_clock.shift(PERIOD_NS / SWEEP_STEPS);
+    wait_results(2, 4.0);
+    error_cycles = check_phase($sformatf("step %0d", step), 1.0);
+    if (DmtdModel::magnitude(error_cycles) > worst) worst = DmtdModel::magnitude(error_cycles);
+    if (step == 0) begin
+      slice(first, run);
+      unwrap_start = DmtdModel::run_unwrap(run);
+    end
+  end
+  slice(first, run);
+  unwrap_end = DmtdModel::run_unwrap(run);
+  check_run("sweep run", first, 0);
+
+  // Unwrap through the wrap: the running phase advances by the whole sweep
+  expected_advance = longint'(65536 * (SWEEP_STEPS - 1) / SWEEP_STEPS);
+  if (unwrap_end - unwrap_start > expected_advance + 2 * 64 ||
+      unwrap_end - unwrap_start < expected_advance - 2 * 64)
+    error($sformatf(
+          "running phase advanced %0d, expected %0d", unwrap_end - unwrap_start, expected_advance));
+  note("phase_sweep", $sformatf(
+       "worst error %0.2f ps over %0d phases at N = 2^10 (resolution %0.2f ps), running phase advanced %0d in 2^-16 cycle",
+       worst * PERIOD_NS * 1000.0,
+       SWEEP_STEPS,
+       resolution() * PERIOD_NS * 1000.0,
+       unwrap_end - unwrap_start
+       ));
+endtask
+
+// Average over M = 1, 4, 32 and 256 results while the phase drifts through the wrap
+task test_averaging();
+  int windows[4] = '{0, 2, 5, 8};
+  start(10, 0.42, 0.4e-6);
+  foreach (windows[i]) begin
+    int  m;
+    int  first;
+    int  count;
+    real worst;
+    m = windows[i];
+    if (i > 0) disable_unit();
+    first = monitor.records.size();
+    configure(10, m, 1);
+    count = m == 8 ? 260 : 2 * (1 << m) + 3;
+    wait_results(count, real'(count) + 4.0);
+    check_run($sformatf("M = %0d", 1 << m), first, m);
+
+    // Each average against the truth at its arrival, allowing one helper cycle and the drift
+    // over its window
+    worst = 0.0;
+    for (int r = first; r < monitor.records.size(); r++) begin
+      dmtd_record_t record;
+      real average;
+      real truth;
+      real allowance;
+      record = monitor.records[r];
+      if (!record.result.average_valid) continue;
+      average = real'($signed(record.result.average)) / 65536.0;
+      truth   = 0.0;
+      for (int j = r - (1 << m) + 1; j <= r; j++) begin
+        truth += DmtdModel::wrap_cycles(
+            true_phase(monitor.records[j].time_ns) - true_phase(record.time_ns));
+      end
+      truth = true_phase(record.time_ns) + truth / real'(1 << m);
+      allowance = resolution() + 0.4e-6 * (n_helper + 1.0);
+      if (DmtdModel::magnitude(DmtdModel::wrap_cycles(average - truth)) > allowance)
+        error($sformatf("M = %0d: average %0.6f cycles, true mean %0.6f", 1 << m, average, truth));
+      if (DmtdModel::magnitude(DmtdModel::wrap_cycles(average - truth)) > worst)
+        worst = DmtdModel::magnitude(DmtdModel::wrap_cycles(average - truth));
+    end
+    note("averaging", $sformatf(
+         "M = %0d: %0d results, worst average error %0.2f ps",
+         1 << m,
+         monitor.records.size() - first,
+         worst * PERIOD_NS * 1000.0
+         ));
+  end
+endtask
+
+// Both beat periods for the local clock on frequency and 100 ppm either way
+task test_periods();
+  real offsets[3] = '{0.0, 100.0e-6, -100.0e-6};
+  start(10, 0.2, 0.0);
+  foreach (offsets[i]) begin
+    int first;
+    real local_expected;
+    logic [31:0] value;
+    bit refused;
+    if (i > 0) disable_unit();
+    local_clock.set_period(PERIOD_NS / (1.0 + offsets[i]));
+    first = monitor.records.size();
+    configure(10, 0, 1);
+    wait_results(6, 10.0);
+    local_expected = DmtdModel::local_period(n_helper, offsets[i]);
+    for (int r = first; r < monitor.records.size(); r++) begin
+      tts_dmtd_result_t result;
+      result = monitor.records[r].result;
+      if (result.ref_period != 0 && (result.ref_period > 1025 || result.ref_period < 1023))
+        error($sformatf("reference period %0d, expected 1024", result.ref_period));
+      if (r > first && result.ref_period == 0)
+        error("reference period missing after the first result");
+      if (result.local_period != 0 && (DmtdModel::magnitude(
+              real'(result.local_period) - local_expected
+          ) > 1.0))
+        error($sformatf("local period %0d, expected %0.2f", result.local_period, local_expected));
+      if (r > first && result.local_period == 0)
+        error("local period missing after the first result");
+      if (result.mismatch || result.local_range) error("a flag is set on good periods");
+    end
+    regs.read(ADDR_REF_PERIOD, value, refused);
+    if (value != 32'(monitor.records[$].result.ref_period))
+      error($sformatf("DMTD_REF_PERIOD reads %0d", value));
+    regs.read(ADDR_LOCAL_PERIOD, value, refused);
+    if (value != 32'(monitor.records[$].result.local_period))
+      error($sformatf("DMTD_LOCAL_PERIOD reads %0d", value));
+    note("periods", $sformatf(
+         "offset %0.0f ppm: reference %0d, local %0d (expected %0.2f)",
+         offsets[i] * 1.0e6,
+         monitor.records[$].result.ref_period,
+         monitor.records[$].result.local_period,
+         local_expected
+         ));
+  end
+endtask
+
+// Stop one clock, see the beat lost, then restart it and see a new run
+task test_lost(clock_e which);
+  string name;
+  real stop_time;
+  real lost_time;
+  real restart_time;
+  real fall_time;
+  int first;
+  int results_at_lost;
+  logic [31:0] value;
+  bit refused;
+  DmtdClock stopped;
+  name = which == CLOCK_REF ? "lost_ref" : "lost_local";
+  start(10, -0.3, 0.0);
+  stopped = which == CLOCK_REF ? ref_clock : local_clock;
+  configure(10, 2, 1);
+  wait_results(6, 10.0);
+  read_expect(ADDR_LOST_COUNT, 0, "before the loss");
+  read_expect(ADDR_STATUS, {16'd0, monitor.records[$].result.seq, 8'd0}, "status before the loss");
+
+  // Stop, and wait for the lost flag in the core
+  stop_time = $realtime;
+  stopped.stop();
+  if (which == CLOCK_REF) begin
+    while (!vif.lost && $realtime < stop_time + helper_cycles(4096)) @(negedge vif.clk);
+    lost_time = $realtime;
+    if (!vif.lost) error("no lost flag");
+    if (lost_time < stop_time + helper_cycles(
+            1024
+        ) || lost_time > stop_time + helper_cycles(
+            2048 + 32
+        ))
+      error(
+          $sformatf(
+          "lost flag %0.0f helper cycles after the stop", (lost_time - stop_time) / helper_cycles(1)
+          ));
+    results_at_lost = monitor.records.size();
+    regs.read(ADDR_STATUS, value, refused);
+    if (value[1:0] != 2'b01) error($sformatf("status 0x%08h while the reference is lost", value));
+    #(helper_cycles(2048));
+    if (monitor.records.size() != results_at_lost) error("a result while lost");
+  end else begin
+    // The core stops with the local clock, so it sees the flag when the clock returns
+    #(helper_cycles(4096));
+  end
+  restart_time = $realtime;
+  stopped.start();
+  if (which == CLOCK_LOCAL) begin
+    repeat (3) @(negedge vif.clk);
+    if (!vif.lost) error("no lost flag after the local clock returned");
+    regs.read(ADDR_STATUS, value, refused);
+    if (vif.lost && value[1:0] != 2'b10)
+      error($sformatf("status 0x%08h while the local beat is lost", value));
+  end
+
+  // Recovery: the first rise of the beat is ignored, the flag falls at the second, and a new
+  // run starts
+  while (vif.lost && $realtime < restart_time + helper_cycles(4096)) @(negedge vif.clk);
+  fall_time = $realtime;
+  if (vif.lost) error("lost flag still high after the clock returned");
+  if (fall_time > restart_time + helper_cycles(2 * 1024 + 40))
+    error($sformatf(
+          "lost flag fell %0.0f helper cycles after the restart",
+          (fall_time - restart_time) / helper_cycles(
+              1
+          )
+          ));
+  first = monitor.records.size();
+  wait_results(9, 12.0);
+  check_run("run after recovery", first, 2);
+  for (int r = first; r < monitor.records.size(); r++) begin
+    tts_dmtd_result_t result;
+    result = monitor.records[r].result;
+    if (DmtdModel::magnitude(phase_error(monitor.records[r])) >= resolution())
+      error($sformatf(
+            "result %0d after recovery: phase error %0.1f helper cycles",
+            r - first,
+            phase_error(
+                monitor.records[r]
+            ) / resolution()
+            ));
+    if (result.mismatch || result.local_range)
+      error($sformatf(
+            "result %0d after recovery: mismatch %0d, local range %0d",
+            r - first,
+            result.mismatch,
+            result.local_range
+            ));
+  end
+  if (monitor.mismatch_events != 0) error("mismatch raised by the recovery");
+  read_expect(ADDR_LOST_COUNT, 1, "after one loss");
+  if (monitor.lost_events != 1) error($sformatf("%0d lost events", monitor.lost_events));
+  if (which == CLOCK_REF)
+    note(name, $sformatf(
+         "lost flag rose %0.0f helper cycles after the stop",
+         (lost_time - stop_time) / helper_cycles(
+             1
+         )
+         ));
+  note(name, $sformatf(
+       "lost flag fell %0.0f helper cycles after the restart",
+       (fall_time - restart_time) / helper_cycles(
+           1
+       )
+       ));
+endtask
+
+// T1: no mismatch at 10 ppm local offset at N = 2^14, and a wrong helper flagged
+task test_mismatch();
+  real offsets [2] = '{10.0e-6, -10.0e-6};
+  real ratios  [3] = '{1152.0, 1056.0, 1100.0};
+  bit  expected[3] = '{1'b1, 1'b0, 1'b1};
+  start(14, 0.1, 0.0);
+  foreach (offsets[i]) begin
+    int  first;
+    real local_expected;
+    if (i > 0) disable_unit();
+    local_clock.set_period(PERIOD_NS / (1.0 + offsets[i]));
+    first = monitor.records.size();
+    configure(14, 0, 1);
+    wait_results(5, 8.0);
+    local_expected = DmtdModel::local_period(n_helper, offsets[i]);
+    for (int r = first; r < monitor.records.size(); r++) begin
+      tts_dmtd_result_t result;
+      result = monitor.records[r].result;
+      if (result.mismatch) error($sformatf("mismatch at %0.0f ppm", offsets[i] * 1.0e6));
+      if (result.local_range) error($sformatf("local range at %0.0f ppm", offsets[i] * 1.0e6));
+      if (result.local_period != 0 && DmtdModel::magnitude(
+              real'(result.local_period) - local_expected
+          ) > 1.0)
+        error($sformatf("local period %0d, expected %0.2f", result.local_period, local_expected));
+    end
+    note("mismatch", $sformatf(
+         "N = 2^14 at %0.0f ppm: local period %0d (expected %0.2f), no mismatch",
+         offsets[i] * 1.0e6,
+         monitor.records[$].result.local_period,
+         local_expected
+         ));
+  end
+  if (monitor.mismatch_cycles != 0 || monitor.mismatch_events != 0)
+    error("mismatch level at a good helper ratio");
+
+  // Wrong helper ratios at N = 2^10
+  disable_unit();
+  local_clock.set_period(PERIOD_NS);
+  set_helper(1024.0);
+  configure(10, 0, 1);
+  foreach (ratios[i]) begin
+    logic [31:0] value;
+    bit refused;
+    set_helper(ratios[i]);
+    wait_results(4, 6.0);
+    repeat (4) @(negedge vif.clk);
+    if (monitor.records[$].result.mismatch != expected[i] || vif.mismatch != expected[i])
+      error($sformatf(
+            "helper for N = %0.0f: mismatch %0d, level %0d",
+            ratios[i],
+            monitor.records[$].result.mismatch,
+            vif.mismatch
+            ));
+    if (DmtdModel::magnitude(real'(monitor.records[$].result.ref_period) - ratios[i]) > 1.0)
+      error($sformatf(
+            "reference period %0d for a helper at N = %0.0f",
+            monitor.records[$].result.ref_period,
+            ratios[i]
+            ));
+    regs.read(ADDR_STATUS, value, refused);
+    if (value[2] != expected[i]) error($sformatf("status 0x%08h", value));
+  end
+  if (monitor.mismatch_events != 2)
+    error($sformatf("%0d mismatch events for two rises", monitor.mismatch_events));
+endtask
+
+// The local range flag on either side of the pull-in range at N = 2^10
+task test_local_range();
+  real offsets[3] = '{400.0e-6, -300.0e-6, -350.0e-6};
+  start(10, 0.0, 0.0);
+  configure(10, 0, 1);
+  foreach (offsets[i]) begin
+    real period;
+    bit expected;
+    logic [31:0] value;
+    bit refused;
+    local_clock.set_period(PERIOD_NS / (1.0 + offsets[i]));
+    wait_results(4, 6.0);
+    repeat (4) @(negedge vif.clk);
+    period   = DmtdModel::local_period(n_helper, offsets[i]);
+    expected = DmtdModel::local_range(int'(monitor.records[$].result.local_period), 10);
+    if (DmtdModel::magnitude(real'(monitor.records[$].result.local_period) - period) > 1.0)
+      error($sformatf(
+            "local period %0d for an expected %0.1f", monitor.records[$].result.local_period, period
+            ));
+    if (monitor.records[$].result.local_range != expected)
+      error($sformatf(
+            "offset %0.0f ppm: local_range %0d for period %0d",
+            offsets[i] * 1.0e6,
+            monitor.records[$].result.local_range,
+            monitor.records[$].result.local_period
+            ));
+    regs.read(ADDR_STATUS, value, refused);
+    if (value[3] != expected || value[2]) error($sformatf("status 0x%08h", value));
+    note("local_range", $sformatf(
+         "offset %0.0f ppm: local period %0d, flag %0d",
+         offsets[i] * 1.0e6,
+         monitor.records[$].result.local_period,
+         monitor.records[$].result.local_range
+         ));
+  end
+endtask
+
+// N = 2^10, 2^12 and 2^16 at two phases each
+task test_k_range();
+  int ks[3] = '{10, 12, 16};
+  real phases[2] = '{0.3, -0.45};
+  start(10, phases[0], 0.0);
+  foreach (ks[i]) begin
+    if (i > 0) disable_unit();
+    set_helper(real'(1 << ks[i]));
+    configure(ks[i], 0, 1);
+    foreach (phases[p]) begin
+      real error_cycles;
+      if (p > 0) ref_clock.shift((phases[p] - phases[p-1]) * PERIOD_NS + PERIOD_NS);
+      wait_results(2, 4.0);
+      error_cycles = check_phase($sformatf("k = %0d", ks[i]), 1.0);
+      if (monitor.records[$].result.ref_period != 18'(1 << ks[i]))
+        error($sformatf("k = %0d: reference period %0d", ks[i], monitor.records[$].result.ref_period
+              ));
+      note("k_range", $sformatf(
+           "k = %0d, phase %0.2f: error %0.3f ps (resolution %0.3f ps)",
+           ks[i],
+           phases[p],
+           error_cycles * PERIOD_NS * 1000.0,
+           resolution() * PERIOD_NS * 1000.0
+           ));
+    end
+    ref_clock.shift((phases[0] - phases[1]) * PERIOD_NS + PERIOD_NS);
+  end
+endtask
+
+// Jittery clocks: a threshold of 1 makes extra edges, a threshold of 8 does not
+task test_glitch();
+  localparam real JITTER_NS = 0.010;
+  real allowance;
+  real worst;
+  real sum_squares;
+  int  first;
+  int  spurious;
+  int  count;
+  start(10, 0.21, 0.0);
+  local_clock.jitter = JITTER_NS;
+  ref_clock.jitter = JITTER_NS;
+  helper_clock.jitter = JITTER_NS;
+
+  // Eight standard deviations of a clock edge against a helper edge, plus one helper cycle
+  allowance = 1.0 + 8.0 * JITTER_NS * $sqrt(2.0) / (PERIOD_NS * resolution());
+
+  // Threshold 1: the jitter must make glitches, or this test shows nothing
+  first = monitor.records.size();
+  configure(10, 0, 1);
+  wait_beats(12.0);
+  spurious = 0;
+  for (int r = first + 1; r < monitor.records.size(); r++) begin
+    int period;
+    period = int'(monitor.records[r].result.ref_period);
+    if (period < 1024 - 64 || period > 1024 + 64) spurious++;
+  end
+  count = monitor.records.size() - first;
+  if (spurious == 0 && count <= 13) error("threshold 1 showed no glitch, the jitter is too small");
+  note("glitch", $sformatf(
+       "threshold 1: %0d results in 12 beats, %0d with a bad period", count, spurious));
+
+  // Threshold 8
+  disable_unit();
+  first = monitor.records.size();
+  configure(10, 4, 8);
+  wait_results(40, 44.0);
+  worst = 0.0;
+  sum_squares = 0.0;
+  for (int r = first; r < monitor.records.size(); r++) begin
+    real error_cycles;
+    tts_dmtd_result_t result;
+    result = monitor.records[r].result;
+    error_cycles = phase_error(monitor.records[r]);
+    if (DmtdModel::magnitude(error_cycles) > worst) worst = DmtdModel::magnitude(error_cycles);
+    sum_squares += error_cycles * error_cycles;
+    if (DmtdModel::magnitude(error_cycles) > allowance * resolution())
+      error($sformatf("threshold 8: error %0.1f helper cycles", error_cycles / resolution()));
+    if (r > first && (result.ref_period < 18'(1024 - int'(2.0 * allowance)) ||
+                      result.ref_period > 18'(1024 + int'(2.0 * allowance))))
+      error($sformatf("threshold 8: reference period %0d", result.ref_period));
+    if (result.mismatch) error("threshold 8: mismatch");
+  end
+  check_run("threshold 8 run", first, 4);
+  count = monitor.records.size() - first;
+  note("glitch", $sformatf(
+       "threshold 8, 10 ps RMS on every clock: %0d results, RMS error %0.2f ps, worst %0.2f ps (allowance %0.1f ps)",
+       count,
+       $sqrt(
+           sum_squares / real'(count)
+       ) * PERIOD_NS * 1000.0,
+       worst * PERIOD_NS * 1000.0,
+       allowance * resolution() * PERIOD_NS * 1000.0
+       ));
+endtask
+
+// Check that no result came twice or torn: numbers rise by one inside each helper run, each
+// helper run starts at 0 with a new unwrap, and every phase is right
+task check_segments(string what, int from);
+  int run_start;
+  run_start = from;
+  for (int r = from; r < monitor.records.size(); r++) begin
+    tts_dmtd_result_t result;
+    result = monitor.records[r].result;
+    void'(phase_error(monitor.records[r]));
+    if (DmtdModel::magnitude(phase_error(monitor.records[r])) >= resolution())
+      error($sformatf(
+            "%s: result %0d has phase error %0.2f helper cycles",
+            what,
+            result.seq,
+            phase_error(
+                monitor.records[r]
+            ) / resolution()
+            ));
+    if (r > from) begin
+      tts_dmtd_result_t previous;
+      previous = monitor.records[r-1].result;
+      if (result.seq == previous.seq) error($sformatf("%s: result %0d twice", what, result.seq));
+    end
+  end
+endtask
+
+// Helper resets timed into transfers
+task test_reset_helper();
+  int first;
+  start(10, 0.41, 0.0);
+  first = monitor.records.size();
+  configure(10, 2, 2);
+  wait_results(4, 6.0);
+  for (int round = 0; round < 10; round++) begin
+    int offset;
+    int length;
+    int at_request;
+    int restart;
+    int copies;
+    logic [7:0] in_flight;
+    real release_time;
+    string fate;
+    string point;
+
+    // Rounds 0 to 5 reset the helper just after the crossing's request rises, rounds 6 to 9
+    // while the result is still in the helper's stages
+    offset = round % 6;
+    length = 1 + rng.below(12);
+    if (round < 6) @(posedge vif.probe_request);
+    else @(posedge vif.probe_edge);
+    point = round < 6 ? "request" : "reference edge";
+    at_request = monitor.records.size();
+    in_flight = monitor.records[$].result.seq + 8'd1;
+    repeat (offset) @(negedge vif.clk_dmtd);
+    @(negedge vif.clk_dmtd) vif.dmtd_rst_n = 1'b0;
+    repeat (length) @(negedge vif.clk_dmtd);
+    repeat (4) @(negedge vif.clk);
+    if (!vif.lost) error($sformatf("round %0d: no lost flag during the reset", round));
+    vif.dmtd_rst_n = 1'b1;
+    release_time   = $realtime;
+    repeat (3) @(negedge vif.clk);
+    if (!vif.lost) error($sformatf("round %0d: no lost flag after the reset", round));
+
+    // The result in flight arrives whole or not at all, then the numbering restarts at 0
+    wait_results(4, 6.0);
+    restart = -1;
+    for (int r = at_request; r < monitor.records.size(); r++) begin
+      if (monitor.records[r].result.seq == 0) begin
+        restart = r;
+        break;
+      end
+    end
+    copies = 0;
+    for (int r = at_request; r < monitor.records.size() && r != restart; r++) begin
+      if (monitor.records[r].result.seq == in_flight) copies++;
+      else
+        error($sformatf(
+              "round %0d: result %0d before the restart", round, monitor.records[r].result.seq));
+    end
+    if (copies > 1)
+      error($sformatf("round %0d: result %0d delivered %0d times", round, in_flight, copies));
+    if (restart < 0) begin
+      error($sformatf("round %0d: numbering did not restart", round));
+    end else begin
+      if (monitor.records[restart].time_ns > release_time + helper_cycles(3.0 * 1025.0))
+        error($sformatf(
+              "round %0d: first result %0.0f helper cycles after the reset",
+              round,
+              (monitor.records[restart].time_ns - release_time) / helper_cycles(
+                  1
+              )
+              ));
+      check_run($sformatf("round %0d", round), restart, 2);
+    end
+    fate = copies == 0 ? "dropped" : "delivered";
+    note("reset_helper", $sformatf(
+         "round %0d: reset %0d helper cycles after the %0s for %0d cycles, that result %0s",
+         round,
+         offset,
+         point,
+         length,
+         fate
+         ));
+  end
+  check_segments("helper resets", first);
+endtask
+
+// Core resets timed into transfers
+task test_reset_core();
+  int first;
+  start(10, -0.17, 0.0);
+  first = monitor.records.size();
+  configure(10, 2, 1);
+  wait_results(4, 6.0);
+  for (int round = 0; round < 5; round++) begin
+    int offset;
+    int length;
+    int at_reset;
+    logic [7:0] last_seq;
+    offset   = round;
+    length   = 1 + rng.below(8);
+    last_seq = monitor.records[$].result.seq;
+    @(posedge vif.probe_request);
+    repeat (offset) @(posedge vif.clk);
+    @(posedge vif.clk);
+    #0.1;
+    vif.rst_n = 1'b0;
+    vif.reg_req = '0;
+    at_reset = monitor.records.size();
+    repeat (length) @(posedge vif.clk);
+    #0.1;
+    vif.rst_n = 1'b1;
+
+    // The first access after the reset is served, with reset values
+    read_expect(ADDR_CTRL, 32'h0004_00A0, "first access after the core reset");
+    read_expect(ADDR_PHASE, 32'h0, "phase after the core reset");
+    if (vif.enabled) error("enabled after the core reset");
+    #(helper_cycles(200));
+    if (monitor.records.size() != at_reset)
+      error($sformatf(
+            "round %0d: %0d results after the core reset", round, monitor.records.size() - at_reset
+            ));
+    read_expect(ADDR_STATUS, 32'h0000_0003, "status while disabled");
+
+    // Enable again: a new run, numbered on from the helper
+    configure(10, 2, 1);
+    wait_results(5, 8.0);
+    if (monitor.records.size() > at_reset) begin
+      if (monitor.records[at_reset].result.delta != 0)
+        error($sformatf("round %0d: first result after the reset is not a new run", round));
+      if (monitor.records[at_reset].result.seq == last_seq)
+        error($sformatf("round %0d: result %0d repeated", round, last_seq));
+      check_run($sformatf("round %0d", round), at_reset, 2);
+    end
+    note("reset_core", $sformatf(
+         "round %0d: reset %0d cycles after the request for %0d cycles", round, offset, length));
+  end
+  check_segments("core resets", first);
+endtask
+
+// Reset values, refusals, read-only registers and the holding register
+task test_registers();
+  logic [31:0] value;
+  bit refused;
+  logic [11:0] read_only[8] = '{
+      ADDR_STATUS,
+      ADDR_PHASE,
+      ADDR_DELTA,
+      ADDR_AVERAGE_LO,
+      ADDR_AVERAGE_HI,
+      ADDR_REF_PERIOD,
+      ADDR_LOCAL_PERIOD,
+      ADDR_LOST_COUNT
+  };
+  logic [11:0] unmapped[4] = '{12'h424, 12'h43C, 12'h480, 12'h4FC};
+  start(10, -0.25, 0.0);
+
+  // Reset values
+  read_expect(ADDR_CTRL, 32'h0004_00A0, "reset");
+  read_expect(ADDR_STATUS, 32'h0000_0003, "reset");
+  foreach (read_only[i]) if (read_only[i] != ADDR_STATUS) read_expect(read_only[i], 0, "reset");
+
+  // Field ranges
+  write_expect(ADDR_CTRL, ctrl_word(0, 9, 0, 4), 1, "K = 9");
+  write_expect(ADDR_CTRL, ctrl_word(0, 17, 0, 4), 1, "K = 17");
+  write_expect(ADDR_CTRL, ctrl_word(0, 0, 0, 4), 1, "K = 0");
+  write_expect(ADDR_CTRL, ctrl_word(0, 31, 0, 4), 1, "K = 31");
+  write_expect(ADDR_CTRL, ctrl_word(0, 10, 9, 4), 1, "M = 9");
+  write_expect(ADDR_CTRL, ctrl_word(0, 10, 15, 4), 1, "M = 15");
+  write_expect(ADDR_CTRL, ctrl_word(0, 10, 0, 0), 1, "GLITCH = 0");
+  read_expect(ADDR_CTRL, 32'h0004_00A0, "after refused writes");
+  write_expect(ADDR_CTRL, ctrl_word(0, 16, 8, 255), 0, "K = 16, M = 8, GLITCH = 255");
+  read_expect(ADDR_CTRL, ctrl_word(0, 16, 8, 255), "K = 16");
+  if (vif.k != 5'd16) error($sformatf("o_k %0d", vif.k));
+
+  // Unused bits read as zero
+  write_expect(ADDR_CTRL, ctrl_word(0, 10, 0, 1) | 32'hFF00_000E, 0, "unused bits");
+  read_expect(ADDR_CTRL, ctrl_word(0, 10, 0, 1), "unused bits");
+
+  // Fields frozen while enabled, before or after the write
+  write_expect(ADDR_CTRL, ctrl_word(1, 11, 0, 1), 1, "enable with a new K");
+  write_expect(ADDR_CTRL, ctrl_word(1, 10, 0, 1), 0, "enable");
+  if (!vif.enabled) error("o_enabled low after the enable");
+  write_expect(ADDR_CTRL, ctrl_word(1, 11, 0, 1), 1, "new K while enabled");
+  write_expect(ADDR_CTRL, ctrl_word(1, 10, 1, 1), 1, "new M while enabled");
+  write_expect(ADDR_CTRL, ctrl_word(1, 10, 0, 2), 1, "new GLITCH while enabled");
+  write_expect(ADDR_CTRL, ctrl_word(0, 11, 0, 1), 1, "disable with a new K");
+  read_expect(ADDR_CTRL, ctrl_word(1, 10, 0, 1), "after refused writes while enabled");
+
+  // Read-only and unmapped addresses
+  foreach (read_only[i]) write_expect(read_only[i], 32'hFFFF_FFFF, 1, "read-only register");
+  foreach (unmapped[i]) begin
+    write_expect(unmapped[i], 32'h1, 1, "unmapped address");
+    regs.read(unmapped[i], value, refused);
+    if (!refused || value != 0)
+      error($sformatf("read of 0x%03h: 0x%08h, refused %0d", unmapped[i], value, refused));
+  end
+
+  // Latest result and the holding register of the average
+  wait_results(3, 5.0);
+  read_expect(ADDR_AVERAGE_HI, 0, "holding register before a low read");
+  regs.read(ADDR_AVERAGE_LO, value, refused);
+  if (value != monitor.records[$].result.average[31:0])
+    error($sformatf("DMTD_AVERAGE_LO 0x%08h", value));
+  read_expect(ADDR_AVERAGE_HI, {16'd0, monitor.records[$].result.average[47:32]},
+              "holding register");
+  if (monitor.records[$].result.average[47:32] != 16'hFFFF)
+    error("average not negative, the holding register is not shown holding ones");
+  read_expect(ADDR_PHASE, {16'd0, monitor.records[$].result.phase}, "DMTD_PHASE");
+  read_expect(ADDR_DELTA, 32'(monitor.records[$].result.delta), "DMTD_DELTA");
+  write_expect(ADDR_CTRL, ctrl_word(0, 10, 0, 1), 0, "disable");
+  repeat (6) @(negedge vif.clk);
+  read_expect(ADDR_STATUS, {16'd0, monitor.records[$].result.seq, 8'd3}, "status disabled");
+endtask
+
+// The handshake crossing with random clocks and resets, checked by its proof's properties and
+// by a scoreboard of every item
+task test_handshake();
+  localparam int STEPS = 200_000;
+  int src_since_dst;
+  int delivered;
+  int clean_delivered;
+  int src_resets;
+  int dst_resets;
+  int next_item;
+  int last_delivered;
+  bit clean[int];
+  bit accepted[int];
+  bit src_clk_q;
+  bit dst_clk_q;
+  bit src_rst_q;
+  bit dst_rst_q;
+  bit valid_q;
+  bit ready_q;
+  bit dst_valid_q;
+  logic [31:0] dst_data_q;
+  logic [29:0] payload_q;
+  int power_up;
+  real src_rate;
+  real dst_rate;
+  src_since_dst = 0;
+  delivered = 0;
+  clean_delivered = 0;
+  src_resets = 0;
+  dst_resets = 0;
+  next_item = 0;
+  last_delivered = -1;
+  power_up = 400;
+  src_rate = 0.5;
+  dst_rate = 0.5;
+  for (int step = 0; step < STEPS; step++) begin
+    bit src_rise;
+    bit dst_rise;
+    if (step % 2000 == 0) begin
+      src_rate = 0.15 + 0.7 * rng.uniform();
+      dst_rate = 0.15 + 0.7 * rng.uniform();
+    end
+
+    // Values of the previous step
+    src_clk_q = vif.hs_src_clk;
+    dst_clk_q = vif.hs_dst_clk;
+    src_rst_q = vif.hs_src_rst_n;
+    dst_rst_q = vif.hs_dst_rst_n;
+    valid_q = vif.hs_valid;
+    ready_q = vif.hs_ready;
+    payload_q = vif.hs_payload;
+    dst_valid_q = vif.hs_dst_valid;
+    dst_data_q = vif.hs_dst_data;
+
+    // Clocks, with the source at most twice as fast as the destination
+    #1.0;
+    if (rng.uniform() < src_rate && !(!src_clk_q && src_since_dst >= 2))
+      vif.hs_src_clk = !vif.hs_src_clk;
+    if (rng.uniform() < dst_rate) vif.hs_dst_clk = !vif.hs_dst_clk;
+    src_rise = vif.hs_src_clk && !src_clk_q;
+    dst_rise = vif.hs_dst_clk && !dst_clk_q;
+    if (dst_rise) src_since_dst = src_rise ? 1 : 0;
+    else if (src_rise) src_since_dst++;
+
+    // Score what the edges of this step did
+    if (src_rise && !src_rst_q || dst_rise && !dst_rst_q) foreach (clean[i]) clean[i] = 0;
+    if (src_rise && !src_rst_q && power_up == 0) src_resets++;
+    if (dst_rise && !dst_rst_q && power_up == 0) dst_resets++;
+    if (src_rise && src_rst_q && valid_q && ready_q) begin
+      accepted[int'(payload_q)] = 1;
+      clean[int'(payload_q)] = dst_rst_q;
+      next_item++;
+    end
+    if (dst_rise && dst_rst_q && dst_valid_q) begin
+      int item;
+      item = int'(dst_data_q[29:0]);
+      delivered++;
+      if (!accepted.exists(item))
+        error($sformatf("handshake: item %0d delivered unaccepted", item));
+      if (item <= last_delivered)
+        error($sformatf("handshake: item %0d delivered after %0d", item, last_delivered));
+      for (int i = last_delivered + 1; i < item; i++)
+      if (clean.exists(i) && clean[i]) error($sformatf("handshake: clean item %0d skipped", i));
+      if (clean.exists(item) && clean[item]) clean_delivered++;
+      last_delivered = item;
+    end
+
+    // Inputs, then the ghost clock of the harness
+    #1.0;
+    if (power_up > 0) begin
+      power_up--;
+      vif.hs_src_rst_n = power_up == 0;
+      vif.hs_dst_rst_n = power_up == 0;
+    end else begin
+      if (rng.below(3000) == 0) vif.hs_src_rst_n = 1'b0;
+      else if (!vif.hs_src_rst_n && rng.below(6) == 0) vif.hs_src_rst_n = 1'b1;
+      if (rng.below(3000) == 0) vif.hs_dst_rst_n = 1'b0;
+      else if (!vif.hs_dst_rst_n && rng.below(6) == 0) vif.hs_dst_rst_n = 1'b1;
+    end
+    vif.hs_valid = rng.below(4) != 0;
+    vif.hs_payload = 30'(next_item);
+    vif.hs_pick = step > 1000 && rng.below(50) == 0;
+    #1.0 vif.hs_gclk = 1'b1;
+    #4.0 vif.hs_gclk = 1'b0;
+    #3.0;
+  end
+  note("handshake", $sformatf(
+       "%0d steps: %0d items accepted, %0d delivered, %0d of them clean, %0d source and %0d destination resets",
+       STEPS,
+       next_item,
+       delivered,
+       clean_delivered,
+       src_resets,
+       dst_resets
+       ));
+  if (clean_delivered < 1000 || src_resets < 10 || dst_resets < 10)
+    error("too little traffic or too few resets");
+endtask
