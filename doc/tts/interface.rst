@@ -299,7 +299,8 @@ The DDMTD is configured in the core domain by ``DMTD_CTRL``. Its fields must not
 enabled, so a write that changes ``K``, ``M`` or ``GLITCH`` while ``ENABLE`` is 1 (before or after
 the write) is refused, as is ``K`` outside 10 to 16, ``M`` above 8 or ``GLITCH`` of 0. The helper
 domain takes the enable through a synchronizer and the fields, which are stable by then, directly.
-While disabled, the helper domain holds its counters and sends nothing.
+While disabled, the helper domain holds its counters and sends nothing, and the core takes no result,
+so a result in flight when ``ENABLE`` falls (by a write or by the core reset) is dropped whole.
 
 Sampling and edges
 ------------------
@@ -308,8 +309,9 @@ Each of ``i_clk`` and ``i_clk_ref`` passes two synchronizing flops on the helper
 the local beat and the reference beat. A free-running 24-bit helper count h increments every helper
 cycle while enabled. A deglitcher on each beat declares a rising edge when the beat has been sampled
 high in G = ``GLITCH`` consecutive helper cycles after it was last declared low, and declares it low
-after G consecutive low samples. The edge's tag is h of the first of the G high samples. The same
-deglitcher on both beats makes its delay common, so it cancels in the difference.
+after G consecutive low samples. It starts declared high at enable, so a beat that is high then makes
+no edge. The edge's tag is h of the first of the G high samples. The same deglitcher on both beats
+makes its delay common, so it cancels in the difference.
 
 Phase
 -----
@@ -324,28 +326,34 @@ positive phase means that the reference edge comes after the local edge, by φ_h
 clock period. Phases leave the unit in 2^-16 cycle, φ = φ_h·2^(16−k).
 
 The phase is also unwrapped beat by beat. The change Δ_n = ((φ_h,n − φ_h,n−1 + N/2) mod N) − N/2 is
-added to a 48-bit running phase U, U_n = U_n−1 + Δ_n, which starts at U = φ_h with Δ = 0 on the first
-result after the DDMTD is enabled or recovers from a lost beat. Averaging and the servo see U, so
-they never see the wrap. The pull-in range is about 1/(4N) of the clock frequency (240 ppm at
-N = 2^10, 15 ppm at N = 2^14), where Δ stays within ±N/4.
+added, scaled to 2^-16 cycle, to a 48-bit running phase U in 2^-16 cycle, U_n = U_n−1 + Δ_n·2^(16−k)
+(modulo 2^48), which starts at U = φ with Δ = 0 on the first result after the DDMTD is enabled or
+recovers from a lost beat. Averaging and the servo see U, so they never see the wrap. The pull-in
+range is about 1/(4N) of the clock frequency (240 ppm at N = 2^10, 15 ppm at N = 2^14), where Δ
+stays within ±N/4.
 
-The average over M = 2^m results is the sum of M consecutive values of U shifted right by m
-(arithmetic), in 2^-16 cycle after the same scaling. Averaging windows are counted from the first
-result after enable or recovery, so every window holds M results of one unbroken run.
+The average over M = 2^m results is the 56-bit sum of M consecutive values of U shifted right by m
+(arithmetic) and cut to 48 bits, in 2^-16 cycle. Averaging windows are counted from the first result
+after enable or recovery, so every window holds M results of one unbroken run.
 
 Beat periods and faults
 -----------------------
 
 The unit measures both beats' periods, the difference of successive tags of each beat, saturated to
-18 bits. The reference beat's period is N exactly when the helper clock is right, so a reference
-period more than N/16 away from N sets the helper-ratio mismatch flag, and a period within N/16
-clears it. The local beat's period is N/(1 + ε(N+1)) for a local frequency offset ε, so it is only
-checked against the pull-in range: outside N − N/4 to N + N/2 it sets ``LOCAL_RANGE``, which is
-status only.
+18 bits. A period is measured only between two edges of a beat with no loss between them, and it
+reads 0 until then (after enable, and from a loss of that beat). The reference beat's period is N
+exactly when the helper clock is right, so a measured reference period more than N/16 away from N
+sets the helper-ratio mismatch flag, and a period within N/16 clears it. The local beat's period is
+N/(1 + ε(N+1)) for a local frequency offset ε, so it is only checked against the pull-in range:
+outside N − N/4 to N + N/2 it sets ``LOCAL_RANGE``, which is status only, and within it clears it.
+Both flags read 0 while the DDMTD is disabled.
 
 A beat with no rising edge for 2N helper cycles (since its last edge, or since enable) is lost. While
-either beat is lost no result is sent and the lost flag is high. The flag falls when both beats have
-had an edge again. Each rise of the flag counts in ``DMTD_LOST_COUNT`` and raises ``REF_LOST``.
+either beat is lost no result is sent and the lost flag is high. The first rising edge of a beat after
+it was lost is ignored, because a clock that stopped low and starts again makes a rising step
+anywhere in the beat. The flag falls when both beats have had a counted edge again, so a stopped
+clock is back within two beats of its restart. Each rise of the flag while ``ENABLE`` is 1 counts in
+``DMTD_LOST_COUNT`` and raises ``REF_LOST``. The rise that follows a disable does not.
 
 Results
 -------
@@ -360,12 +368,17 @@ seq            8     result number, wraps, counted from 0 after the helper reset
 phase          16    φ, signed, 2^-16 cycle
 delta          18    Δ_n·2^(16−k), signed, 2^-16 cycle
 average_valid  1     this result closes an averaging window
-average        48    the window's average of U, signed, 2^-16 cycle
+average        48    the average of U of the latest window that closed, signed, 2^-16 cycle (0
+                     after the helper reset until a window closes)
 ref_period     18    reference beat period in helper cycles
 local_period   18    local beat period in helper cycles
 mismatch       1     helper-ratio mismatch flag after this edge
 local_range    1     local period out of range
 ============== ===== ==========================================================================
+
+A result that is formed while the previous one still waits for the handshake replaces it, and its
+``seq`` shows the gap. This happens only when reference edges come faster than the handshake, which
+a beat with glitches that G does not cover can cause.
 
 Results arrive at the beat rate f/(N+1), one every N + 1 cycles at most. The handshake takes a few
 cycles of each clock, so results never queue. The lost and mismatch flags also reach the core as
@@ -377,7 +390,7 @@ DDMTD registers
 ====== ================== ====== ============ ======================================================
 Offset Name               Access Reset        Description
 ====== ================== ====== ============ ======================================================
-0x400  DMTD_CTRL          RW     0x0004_00A0  Bit 0 ``ENABLE``, bits 7:4 ``K`` (N = 2^K), bits 11:8
+0x400  DMTD_CTRL          RW     0x0004_00A0  Bit 0 ``ENABLE``, bits 8:4 ``K`` (N = 2^K), bits 15:12
                                               ``M`` (average over 2^M results), bits 23:16 ``GLITCH``
 0x404  DMTD_STATUS        R      0x3          Bit 0 ``LOST_REF``, bit 1 ``LOST_LOCAL``, bit 2
                                               ``MISMATCH``, bit 3 ``LOCAL_RANGE``, bits 15:8 ``SEQ`` of

@@ -39,9 +39,10 @@ module mrl_cdc_handshake #(
       .o_sync (ack_sync)
   );
 
-  // Wait after a source reset before accepting again. A request raised before the reset may still
-  // sit in the destination's synchronizer and be taken after it, and its acknowledge must reach
-  // the source first.
+  // Wait seven cycles after a source reset before accepting again. A request raised before the
+  // reset may still sit in the destination's synchronizer and be taken after it, and its
+  // acknowledge must reach the source first. The wait covers a destination clock down to half the
+  // source clock.
   always_ff @(posedge i_src_clk) begin
     if (!i_src_rst_n) begin
       settle_r <= '0;
@@ -75,7 +76,8 @@ module mrl_cdc_handshake #(
   end
 
   // Bring the request into the destination domain. This synchronizer is not reset, so it shows the
-  // real request as soon as a destination reset ends.
+  // real request as soon as a destination reset ends. Both sides must be reset together at power-up,
+  // so that it holds a real request before the destination first leaves reset.
   mrl_sync u_req_sync (
       .i_clk  (i_dst_clk),
       .i_rst_n(1'b1),
