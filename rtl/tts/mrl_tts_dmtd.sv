@@ -47,6 +47,7 @@ module mrl_tts_dmtd
   logic             [         M_W-1:0] m_r;
   logic             [    GLITCH_W-1:0] glitch_r;
   logic             [DMTD_COUNT_W-1:0] count_r;
+  logic             [DMTD_COUNT_W-1:0] run_count_r;
   logic             [    PERIOD_W-1:0] cycles;
   logic             [    PERIOD_W-1:0] lost_limit;
   logic             [    PERIOD_W-1:0] ref_low;
@@ -116,12 +117,17 @@ module mrl_tts_dmtd
     end
   end
 
-  // Helper count
+  // Helper count, and the count G - 1 cycles back, which is the tag of an edge declared now. Both
+  // beats share it, since a run of G samples is G consecutive enabled cycles.
   always_ff @(posedge i_clk_dmtd) begin
     if (!i_dmtd_rst_n) begin
-      count_r <= '0;
+      count_r     <= '0;
+      run_count_r <= '0;
     end else if (enable) begin
-      count_r <= count_r + 1'b1;
+      count_r     <= count_r + 1'b1;
+      run_count_r <= run_count_r + 1'b1;
+    end else begin
+      run_count_r <= count_r - DMTD_COUNT_W'(glitch_r) + 1'b1;
     end
   end
 
@@ -140,7 +146,7 @@ module mrl_tts_dmtd
       .i_sampled_clk(i_clk_ref),
       .i_enable     (enable),
       .i_glitch     (glitch_r),
-      .i_count      (count_r),
+      .i_run_count  (run_count_r),
       .i_lost_limit (lost_limit),
       .i_period_low (ref_low),
       .i_period_high(ref_high),
@@ -157,7 +163,7 @@ module mrl_tts_dmtd
       .i_sampled_clk(i_clk),
       .i_enable     (enable),
       .i_glitch     (glitch_r),
-      .i_count      (count_r),
+      .i_run_count  (run_count_r),
       .i_lost_limit (lost_limit),
       .i_period_low (local_low),
       .i_period_high(local_high),
@@ -250,6 +256,15 @@ module mrl_tts_dmtd
   endproperty
   a_result_spacing :
   assert property (p_result_spacing);
+
+  // The shared tag count trails the helper count by G - 1 while enabled
+  property p_run_count;
+    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) enable && $past(
+        enable
+    ) |-> run_count_r == count_r - DMTD_COUNT_W'(glitch_r) + 1'b1;
+  endproperty
+  a_run_count :
+  assert property (p_run_count);
 
   // The copied fields hold for the whole run
   property p_fields_held;

@@ -8,7 +8,7 @@ module mrl_tts_dmtd_beat
     input  logic                    i_sampled_clk,
     input  logic                    i_enable,
     input  logic [    GLITCH_W-1:0] i_glitch,
-    input  logic [DMTD_COUNT_W-1:0] i_count,
+    input  logic [DMTD_COUNT_W-1:0] i_run_count,
     input  logic [    PERIOD_W-1:0] i_lost_limit,
     input  logic [    PERIOD_W-1:0] i_period_low,
     input  logic [    PERIOD_W-1:0] i_period_high,
@@ -24,13 +24,11 @@ module mrl_tts_dmtd_beat
   logic                    run_done;
   logic                    rising;
   logic                    reported;
-  logic [DMTD_COUNT_W-1:0] edge_tag;
   logic [DMTD_COUNT_W-1:0] span;
   logic [    PERIOD_W-1:0] period;
 
   logic                    level_r;
   logic [    GLITCH_W-1:0] run_r;
-  logic [DMTD_COUNT_W-1:0] start_r;
   logic                    edge_r;
   logic [DMTD_COUNT_W-1:0] tag_r;
   logic [    PERIOD_W-1:0] silence_r;
@@ -53,10 +51,9 @@ module mrl_tts_dmtd_beat
   assign run_done = opposite && GLITCH_W'(run_r + 1'b1) == i_glitch;
   assign rising   = run_done && beat;
   assign reported = rising && !rearm_r;
-  assign edge_tag = run_r == '0 ? i_count : start_r;
 
   // Measure the period between two edges of one run
-  assign span     = edge_tag - tag_r;
+  assign span     = i_run_count - tag_r;
   assign period   = |span[DMTD_COUNT_W-1:PERIOD_W] ? '1 : span[PERIOD_W-1:0];
 
   // Start declared high, so that a beat already high at enable makes no edge
@@ -69,14 +66,6 @@ module mrl_tts_dmtd_beat
       run_r   <= '0;
     end else begin
       run_r <= run_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_r <= '0;
-    end else if (opposite && run_r == '0) begin
-      start_r <= i_count;
     end
   end
 
@@ -102,7 +91,7 @@ module mrl_tts_dmtd_beat
       edge_r     <= reported;
       measured_r <= reported && !lost_r;
       if (reported) begin
-        tag_r     <= edge_tag;
+        tag_r     <= i_run_count;
         silence_r <= '0;
         lost_r    <= 1'b0;
         if (!lost_r) begin

@@ -18,8 +18,8 @@ handshake and the level synchronizers run on ``i_clk`` and are reset by ``i_rst_
 ======================= ============================================================================
 Module                  Contents
 ======================= ============================================================================
-``mrl_tts_dmtd``        enable synchronizer, copy of the fields, helper count, period limits, the
-                        result handshake and the four level synchronizers
+``mrl_tts_dmtd``        enable synchronizer, copy of the fields, helper count and tag count, period
+                        limits, the result handshake and the four level synchronizers
 ``mrl_tts_dmtd_beat``   one per beat: sampler, deglitcher, edge tag, period, range flag, silence
                         timer and lost flag
 ``mrl_tts_dmtd_phase``  pairing, phase and change per beat, running phase, window sum, average and
@@ -59,8 +59,9 @@ offset.
 
 The deglitcher holds the declared level and counts consecutive samples of the other level. On the
 G-th it changes the declared level. A rising declaration carries the helper count of the first of
-those samples, which a start register keeps from the cycle the run of samples begins. The declared
-level starts high at enable, so a beat that is high at that moment gives no edge.
+those samples. Because the G samples are G consecutive enabled cycles, that count is the helper count
+less G − 1, which ``mrl_tts_dmtd`` keeps in a second counter for both beats. The declared level
+starts high at enable, so a beat that is high at that moment gives no edge.
 
 A counted edge registers its tag and its period, and one cycle later the range flag. The period is
 the 24-bit difference of two tags saturated to 18 bits. It is kept only when the beat was not lost
@@ -276,6 +277,7 @@ Property                     Meaning
 ``p_first_no_delta``         the first result of a run has no change
 ``p_offer_stable``           an offered result holds until taken or replaced
 ``p_result_spacing``         two results never reach the core in consecutive cycles
+``p_run_count``              the tag count trails the helper count by G − 1 while enabled
 ``p_fields_held``            the helper's copy of the fields holds while enabled
 ``p_fields_copied``          the copy equals the register when the helper sees the enable
 ``p_fields_stable``          the register fields never change while enabled
