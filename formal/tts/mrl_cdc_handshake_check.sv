@@ -158,18 +158,14 @@ module mrl_cdc_handshake_check #(
     loaded <= dst_rise ? 1'b0 : loaded || load;
   end
 
-  // Rises of each clock since the other clock last rose, counting this step
+  // Source rises since the destination last rose, counting this step
   logic [1:0] src_run_r = '0;
-  logic [1:0] dst_run_r = '0;
   logic [1:0] src_rises_between;
-  logic [1:0] dst_rises_between;
 
   assign src_rises_between = (dst_rise ? 2'd0 : src_run_r) + {1'b0, src_rise};
-  assign dst_rises_between = (src_rise ? 2'd0 : dst_run_r) + {1'b0, dst_rise};
 
   always @(`MRL_GHOST_EDGE) begin
     src_run_r <= src_rises_between == 2'd3 ? 2'd2 : src_rises_between;
-    dst_run_r <= dst_rises_between == 2'd3 ? 2'd2 : dst_rises_between;
   end
 
   // Property terms
@@ -189,14 +185,20 @@ module mrl_cdc_handshake_check #(
 
 `ifdef FORMAL
   always @* begin
+    // Power-up
     if (first_step) assume (!i_src_clk && !i_dst_clk);
     if (!started) assume (!i_src_rst_n && !i_dst_rst_n);
+
+    // Source clock at most twice the destination clock
 `ifdef MRL_RATIO_BOUND
     assume (src_rises_between <= 2'd2);
 `endif
+
+    // Source reset at power-up only
 `ifdef MRL_SOURCE_RESET_ONCE
     if (started) assume (i_src_rst_n);
 `endif
+
     assert (once_ok);
     assert (data_ok);
     assert (order_later_ok);
