@@ -9,20 +9,20 @@ endfunction
 
 // Check the latest result's phase against the truth, with an allowance in helper cycles
 function real check_phase(string what, real allowance);
+  real measured;
+  real truth;
   real error_cycles;
   dmtd_record_t record;
   record = monitor.records[$];
+  measured = DmtdModel::phase_cycles(record.result.phase);
+  truth = true_phase(record.time_ns);
   error_cycles = phase_error(record);
   if (DmtdModel::magnitude(error_cycles) >= allowance * resolution())
     error($sformatf(
           "%s: phase %0.6f cycles, true %0.6f, error %0.2f helper cycles",
           what,
-          DmtdModel::phase_cycles(
-              record.result.phase
-          ),
-          true_phase(
-              record.time_ns
-          ),
+          measured,
+          truth,
           error_cycles / resolution()
           ));
   return error_cycles;
@@ -171,9 +171,9 @@ endtask
 task test_lost(clock_e which);
   string name;
   real stop_time;
-  real lost_time;
   real restart_time;
-  real fall_time;
+  real rise_cycles;
+  real fall_cycles;
   int first;
   int results_at_lost;
   logic [31:0] value;
@@ -190,19 +190,13 @@ task test_lost(clock_e which);
   // Stop, and wait for the lost flag in the core
   stop_time = $realtime;
   stopped.stop();
+  rise_cycles = 0.0;
   if (which == CLOCK_REF) begin
     while (!vif.lost && $realtime < stop_time + helper_cycles(4096)) @(negedge vif.clk);
-    lost_time = $realtime;
+    rise_cycles = ($realtime - stop_time) / helper_cycles(1);
     if (!vif.lost) error("no lost flag");
-    if (lost_time < stop_time + helper_cycles(
-            1024
-        ) || lost_time > stop_time + helper_cycles(
-            2048 + 32
-        ))
-      error(
-          $sformatf(
-          "lost flag %0.0f helper cycles after the stop", (lost_time - stop_time) / helper_cycles(1)
-          ));
+    if (rise_cycles < 1024.0 || rise_cycles > 2048.0 + 32.0)
+      error($sformatf("lost flag %0.0f helper cycles after the stop", rise_cycles));
     results_at_lost = monitor.records.size();
     regs.read(ADDR_STATUS, value, refused);
     if (value[1:0] != 2'b01) error($sformatf("status 0x%08h while the reference is lost", value));
@@ -218,36 +212,27 @@ task test_lost(clock_e which);
     repeat (3) @(negedge vif.clk);
     if (!vif.lost) error("no lost flag after the local clock returned");
     regs.read(ADDR_STATUS, value, refused);
-    if (vif.lost && value[1:0] != 2'b10)
-      error($sformatf("status 0x%08h while the local beat is lost", value));
+    if (value[1:0] != 2'b10) error($sformatf("status 0x%08h while the local beat is lost", value));
   end
 
   // Recovery: the first rise of the beat is ignored, the flag falls at the second, and a new
   // run starts
   while (vif.lost && $realtime < restart_time + helper_cycles(4096)) @(negedge vif.clk);
-  fall_time = $realtime;
+  fall_cycles = ($realtime - restart_time) / helper_cycles(1);
   if (vif.lost) error("lost flag still high after the clock returned");
-  if (fall_time > restart_time + helper_cycles(2 * 1024 + 40))
-    error($sformatf(
-          "lost flag fell %0.0f helper cycles after the restart",
-          (fall_time - restart_time) / helper_cycles(
-              1
-          )
-          ));
+  if (fall_cycles > 2.0 * 1024.0 + 40.0)
+    error($sformatf("lost flag fell %0.0f helper cycles after the restart", fall_cycles));
   first = monitor.records.size();
   wait_results(9, 12.0);
   check_run("run after recovery", first, 2);
   for (int r = first; r < monitor.records.size(); r++) begin
     tts_dmtd_result_t result;
+    real error_cycles;
     result = monitor.records[r].result;
-    if (DmtdModel::magnitude(phase_error(monitor.records[r])) >= resolution())
+    error_cycles = phase_error(monitor.records[r]) / resolution();
+    if (DmtdModel::magnitude(error_cycles) >= 1.0)
       error($sformatf(
-            "result %0d after recovery: phase error %0.1f helper cycles",
-            r - first,
-            phase_error(
-                monitor.records[r]
-            ) / resolution()
-            ));
+            "result %0d after recovery: phase error %0.1f helper cycles", r - first, error_cycles));
     if (result.mismatch || result.local_range)
       error($sformatf(
             "result %0d after recovery: mismatch %0d, local range %0d",
@@ -260,18 +245,8 @@ task test_lost(clock_e which);
   read_expect(ADDR_LOST_COUNT, 1, "after one loss");
   if (monitor.lost_events != 1) error($sformatf("%0d lost events", monitor.lost_events));
   if (which == CLOCK_REF)
-    note(name, $sformatf(
-         "lost flag rose %0.0f helper cycles after the stop",
-         (lost_time - stop_time) / helper_cycles(
-             1
-         )
-         ));
-  note(name, $sformatf(
-       "lost flag fell %0.0f helper cycles after the restart",
-       (fall_time - restart_time) / helper_cycles(
-           1
-       )
-       ));
+    note(name, $sformatf("lost flag rose %0.0f helper cycles after the stop", rise_cycles));
+  note(name, $sformatf("lost flag fell %0.0f helper cycles after the restart", fall_cycles));
 endtask
 
 // T1: no mismatch at 10 ppm local offset at N = 2^14, and a wrong helper flagged
@@ -472,29 +447,24 @@ task test_glitch();
        ));
 endtask
 
-// Check that no result came twice or torn: numbers rise by one inside each helper run, each
-// helper run starts at 0 with a new unwrap, and every phase is right
+// Check that no result came twice or torn: every phase is right, and the numbers rise inside
+// each helper run, which starts again at 0 after a helper reset
 task check_segments(string what, int from);
-  int run_start;
-  run_start = from;
   for (int r = from; r < monitor.records.size(); r++) begin
     tts_dmtd_result_t result;
+    real error_cycles;
     result = monitor.records[r].result;
-    void'(phase_error(monitor.records[r]));
-    if (DmtdModel::magnitude(phase_error(monitor.records[r])) >= resolution())
+    error_cycles = phase_error(monitor.records[r]);
+    if (DmtdModel::magnitude(error_cycles) >= resolution())
       error($sformatf(
             "%s: result %0d has phase error %0.2f helper cycles",
             what,
             result.seq,
-            phase_error(
-                monitor.records[r]
-            ) / resolution()
+            error_cycles / resolution()
             ));
-    if (r > from) begin
-      tts_dmtd_result_t previous;
-      previous = monitor.records[r-1].result;
-      if (result.seq == previous.seq) error($sformatf("%s: result %0d twice", what, result.seq));
-    end
+    if (r > from && result.seq != 0 && result.seq <= monitor.records[r-1].result.seq)
+      error($sformatf("%s: result %0d after %0d", what, result.seq, monitor.records[r-1].result.seq
+            ));
   end
 endtask
 
