@@ -216,7 +216,7 @@ completes in cycle ``c`` acts on T(c+2):
   48-bit two's complement number, plus nanoseconds and fraction as non-negative parts. The
   nanoseconds are normalized into [0, S) with a carry or borrow of one second.
 
-A step from the servo carries a signed offset D in 2^-16 ns with |D| < S·2^16. If the servo strobes
+A step from the servo carries a signed offset D in 2^-16 ns with ``|D|`` < S·2^16. If the servo strobes
 a step in cycle ``c``, T(c+2) = T(c+1) + A(c+1) + D, normalized the same way. A commit and a servo
 step that meet on one cycle are both applied, the servo step first.
 
@@ -224,7 +224,7 @@ A slew is written as a signed 48-bit offset in 2^-16 ns (``TOD_SLEW_LO``, ``TOD_
 (``TOD_SLEW_RATE``, the largest amount added per cycle, in 2^-32 ns), and started by a write of
 ``TOD_SLEW_COMMIT.START``. A start that completes in cycle ``c`` sets the remaining offset Q to the
 offset times 2^16 in cycle ``c + 1``. In every cycle ``d`` with Q ≠ 0 the slew amount is
-s(d) = sign(Q)·min(|Q|, rate) and Q(d+1) = Q(d) − s(d). In other cycles s(d) = 0. When Q reaches 0
+s(d) = sign(Q)·min(``|Q|``, rate) and Q(d+1) = Q(d) − s(d). In other cycles s(d) = 0. When Q reaches 0
 the slew is done, ``TOD_STATUS.SLEW_BUSY`` falls and ``SLEW_DONE`` is raised. ``CANCEL`` sets Q to 0
 and raises nothing. Time never runs backward during a slew.
 
@@ -444,7 +444,7 @@ T(c) + p·A(c) + ``RX_DELAY``, and its fine flag is set. It is within 1 ns of th
 The fine flag is clear, and the stamp is T(c') + ``RX_DELAY`` with c' the cycle before the rising-edge
 synchronizer's first flop changed (within one cycle of the true time), when any of these holds: the
 DDMTD is disabled or lost, no result has arrived since it was enabled, a > 2^(k+1), or
-|(Δ·a) >> k| > 2^13 (an extrapolation of more than 1/8 cycle).
+``|(Δ·a) >> k|`` > 2^13 (an extrapolation of more than 1/8 cycle).
 
 Pulse stamps
 ------------
@@ -504,16 +504,16 @@ means that the local clock is behind or slow and must speed up, and a positive o
 Error
 -----
 
-=========== =================== =============================================================
-Source      Update              Error e, signed 48 bits
-=========== =================== =============================================================
-DDMTD       each result with    e = G − U_avg in 2^-16 cycle, where U_avg is the result's average
-            ``average_valid``   and G is the effective target below
-pulse       each pulse stamp    x = ns·2^16 + frac of the stamp, minus S·2^16 when x ≥ S·2^15,
-                                and e = −x, in 2^-16 ns
-firmware    each write of       e = {``SERVO_FW_ERROR_HI``, ``SERVO_FW_ERROR_LO``}, in 2^-16 ns
+=========== ===================== ==============================================================
+Source      Update                Error e, signed 48 bits
+=========== ===================== ==============================================================
+DDMTD       each result with      e = G − U_avg in 2^-16 cycle, where U_avg is the result's
+            ``average_valid``     average and G is the effective target below
+pulse       each pulse stamp      x = ns·2^16 + frac of the stamp, minus S·2^16 when x ≥ S·2^15,
+                                  and e = −x, in 2^-16 ns
+firmware    each write of         e = {``SERVO_FW_ERROR_HI``, ``SERVO_FW_ERROR_LO``}, in 2^-16 ns
             ``SERVO_FW_ERROR_HI``
-=========== =================== =============================================================
+=========== ===================== ==============================================================
 
 In DDMTD mode the first update after a start or a resume aligns the target: K = (U_avg −
 ``SERVO_SETPOINT`` + 2^15) >> 16 whole cycles, the goal is ``SERVO_SETPOINT`` + K·2^16, and G = U_avg,
@@ -530,10 +530,10 @@ The filter uses the error saturated to 32 bits, e_s. The gains are 16-bit signed
 bits below the output unit.
 
 * P = (K_p·e_s) >> s_p
-* J' = J + (K_i·e_s) >> s_i, then limited so that |J' >> 16| ≤ ``SERVO_INT_LIMIT`` (J' is set to
+* J' = J + (K_i·e_s) >> s_i, then limited so that ``|J' >> 16|`` ≤ ``SERVO_INT_LIMIT`` (J' is set to
   ±``SERVO_INT_LIMIT``·2^16 when it is beyond)
 * y = P + (J' >> 16)
-* if |y| ≤ ``SERVO_OUT_LIMIT`` the output is y and J takes J', else the output is ±``SERVO_OUT_LIMIT``
+* if ``|y|`` ≤ ``SERVO_OUT_LIMIT`` the output is y and J takes J', else the output is ±``SERVO_OUT_LIMIT``
   and J keeps its value (anti-windup)
 
 The output is 32 bits signed. In the DCO actuator mode ``o_dco_word`` is the output saturated to 24
@@ -555,9 +555,9 @@ State        Behaviour
 IDLE         ``SERVO_CTRL.RUN`` is 0. The output is ``SERVO_PRESET``, J = ``SERVO_PRESET``·2^16 and
              the holdover average H = ``SERVO_PRESET``·2^16. Updates are ignored.
 TRACK        Updates run the filter. After L (``SERVO_COUNTS.LOCK``) consecutive updates with
-             |e| ≤ ``SERVO_LOCK_THRESHOLD`` the state is LOCKED.
+             ``|e|`` ≤ ``SERVO_LOCK_THRESHOLD`` the state is LOCKED.
 LOCKED       Updates run the filter, and H = H + ((y_out·2^16 − H) >> ``SERVO_COUNTS.AVERAGE``) after
-             each that runs it. An update with |e| > ``SERVO_UNLOCK_THRESHOLD`` returns to TRACK.
+             each that runs it. An update with ``|e|`` > ``SERVO_UNLOCK_THRESHOLD`` returns to TRACK.
 HOLDOVER     The output is H >> 16 and J is frozen. A good update is one of the selected source while
              its fault is absent and ``SERVO_CTRL.HOLD`` is 0. After R (``SERVO_COUNTS.RESUME``)
              consecutive good updates the state is TRACK with J = H, and the DDMTD target is
@@ -592,7 +592,7 @@ Step
 ----
 
 In the pulse and firmware modes with ``SERVO_CTRL.STEP`` set, the first update with
-|e| > ``SERVO_STEP_THRESHOLD`` steps the time of day by D = e (when |e| < S·2^16) instead of running
+``|e|`` > ``SERVO_STEP_THRESHOLD`` steps the time of day by D = e (when ``|e|`` < S·2^16) instead of running
 the filter, and raises ``SERVO_STEP``. No further step is made until the servo is started again. An
 error too large to step sets ``SERVO_STATE.STEP_RANGE``, uses up the step and runs the filter. A start
 clears ``STEP_USED`` and ``STEP_RANGE``. Updates in HOLDOVER never step.
@@ -619,8 +619,8 @@ Offset Name                   Access Reset        Description
 0x318  SERVO_SETPOINT         RW     0            Signed DDMTD phase setpoint, 2^-16 cycle
 0x31C  SERVO_SETPOINT_SLEW    RW     0            Largest target move per update, 2^-16 cycle
 0x320  SERVO_STEP_THRESHOLD   RW     0xFFFFFFFF   Step threshold, 2^-16 ns
-0x324  SERVO_LOCK_THRESHOLD   RW     0            Lock threshold on \|e\|
-0x328  SERVO_UNLOCK_THRESHOLD RW     0            Unlock threshold on \|e\|
+0x324  SERVO_LOCK_THRESHOLD   RW     0            Lock threshold on ``|e|``
+0x328  SERVO_UNLOCK_THRESHOLD RW     0            Unlock threshold on ``|e|``
 0x32C  SERVO_COUNTS           RW     0x0008_0808  Bits 7:0 ``LOCK`` L, bits 15:8 ``RESUME`` R (0 is
                                                   refused in either), bits 19:16 ``AVERAGE`` shift
 0x330  SERVO_PRESET           RW     0            Signed output in IDLE and integrator start
