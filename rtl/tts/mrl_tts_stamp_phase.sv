@@ -36,7 +36,7 @@ module mrl_tts_stamp_phase
   logic signed [SLOPE_W-1:0] slope_r;
   logic [DEPTH_W-1:0] age_base_r;
   logic steep_r;
-  logic have_r;
+  logic [1:0] results_r;
   logic [COUNT_W-1:0] count_r;
 
   // Pipeline
@@ -72,7 +72,7 @@ module mrl_tts_stamp_phase
   // Measure the age from the local beat edge, which comes (phase mod 1) * N helper cycles before
   // the reference beat edge. When the local beat is longer than N, a small phase may also belong
   // to the local edge one beat earlier, so the middle of the two is taken.
-  assign depth_wrapped = DEPTH_W'(i_dmtd_result.phase) >> (5'(PHASE_W) - i_dmtd_k);
+  assign depth_wrapped = DEPTH_W'($unsigned(i_dmtd_result.phase)) >> (5'(PHASE_W) - i_dmtd_k);
   assign ambiguous = {1'b0, i_dmtd_result.local_period} > SLOPE_W'(beat)
       && SLOPE_W'(depth_wrapped) + SLOPE_W'(beat) < {1'b0, i_dmtd_result.local_period};
   assign depth = ambiguous ? depth_wrapped + (beat >> 1) : depth_wrapped;
@@ -86,16 +86,17 @@ module mrl_tts_stamp_phase
   );
   assign slope_magnitude = slope[SLOPE_W-1] ? SLOPE_W'(-slope) : SLOPE_W'(slope);
 
-  // Keep the latest result and count the cycles since it arrived
+  // Keep the latest result and count the cycles since it arrived. The first result of a run has
+  // no beat periods yet, so the position is trusted from the second.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      have_r  <= 1'b0;
-      count_r <= '0;
+      results_r <= '0;
+      count_r   <= '0;
     end else begin
       if (!i_dmtd_enabled || i_dmtd_lost || !k_valid) begin
-        have_r <= 1'b0;
-      end else if (i_dmtd_valid) begin
-        have_r <= 1'b1;
+        results_r <= '0;
+      end else if (i_dmtd_valid && results_r != 2'd2) begin
+        results_r <= results_r + 1'b1;
       end
       if (i_dmtd_valid) begin
         count_r <= '0;
@@ -152,7 +153,7 @@ module mrl_tts_stamp_phase
       fine_c_r <= 1'b0;
       fine_r   <= 1'b0;
     end else begin
-      fine_a_r <= have_r && k_valid && !steep_r && (COUNT_W + 1)'(count_r) < stale_limit;
+      fine_a_r <= results_r == 2'd2 && k_valid && !steep_r && (COUNT_W + 1)'(count_r) < stale_limit;
       fine_b_r <= fine_a_r;
       fine_c_r <= fine_b_r;
       fine_r   <= fine_c_r && extrapolation <= EXTRAPOLATION_LIMIT
@@ -169,9 +170,9 @@ module mrl_tts_stamp_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       AGE_W'(count_r) + AGE_W'(age_base_r) >= AGE_W'(count_r));
 
-  // A fine position needs a result since the DDMTD was last enabled or lost
-  a_fine_needs_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fine_a_r |-> $past(have_r));
+  // A fine position needs two results since the DDMTD was last enabled or lost
+  a_fine_needs_results :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fine_a_r |-> $past(results_r) == 2'd2);
 `endif
 
 endmodule
