@@ -1,0 +1,2 @@
+dv/tts_stamp/stamp_bench_pkg.sv
+dv/tts_stamp/stamp_tb.sv
