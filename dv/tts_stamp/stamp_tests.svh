@@ -289,14 +289,14 @@ function automatic void note_event(longint start, int source);
 endfunction
 
 // Make marks of the chosen sources whose stamps all start in cycle c + 2: a receive mark whose
-// reference edge falls in cycle c, a pulse seen first by the falling edge of cycle c and a
+// reference edge falls in cycle c - 1, a pulse seen first by the falling edge of cycle c and a
 // transmit mark in cycle c + 2
 task automatic fifo_round(logic [2:0] sources);
   longint c;
   next_cycle();
   c = cycle + 2;
   if (sources[TS_RX]) begin
-    rx_force_cycle = c;
+    rx_force_cycle = c - 1;
     note_event(c + 2, TS_RX);
   end
   if (sources[TS_PULSE]) begin

@@ -28,8 +28,8 @@ module mrl_tts_stamp_math
     output tts_time_t                    o_stamp          [3]
 );
 
-  localparam int TIME_DEPTH = 5;
-  localparam int ADDEND_DEPTH = 3;
+  localparam int TIME_DEPTH = 6;
+  localparam int ADDEND_DEPTH = 4;
   localparam int ADDEND_FULL_W = ADDEND_W + 1;
   localparam int HALF_W = PHASE_W / 2;
   localparam int PART_W = ADDEND_FULL_W + HALF_W;
@@ -45,9 +45,9 @@ module mrl_tts_stamp_math
   // Taps of the time line, counted in cycles back from the cycle that reads them
   localparam int TX_TAP = 2;
   localparam int PULSE_TAP = 4;
-  localparam int RX_TAP = 4;
+  localparam int RX_TAP = 5;
   localparam int PULSE_ADDEND_TAP = 2;
-  localparam int RX_ADDEND_TAP = 2;
+  localparam int RX_ADDEND_TAP = 3;
 
   tts_time_t                       time_line_r       [  1:TIME_DEPTH];
   logic        [ADDEND_FULL_W-1:0] addend_line_r     [1:ADDEND_DEPTH];

@@ -55,6 +55,7 @@ module mrl_tts_stamp_phase
   logic fine_r;
 
   // Arrival arithmetic
+  logic [4:0] k_r;
   logic k_valid;
   logic [DEPTH_W-1:0] beat;
   logic [DEPTH_W-1:0] depth_wrapped;
@@ -66,13 +67,22 @@ module mrl_tts_stamp_phase
   logic [SHIFT_W-1:0] product_shift;
   logic signed [PRODUCT_W-1:0] extrapolation;
 
-  assign k_valid = i_dmtd_k >= 5'(DMTD_K_MIN) && i_dmtd_k <= 5'(DMTD_K_MAX);
-  assign beat = DEPTH_W'(1) << i_dmtd_k;
+  // Keep a copy of k, which only changes while the DDMTD is disabled
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      k_r <= 5'(DMTD_K_MIN);
+    end else begin
+      k_r <= i_dmtd_k;
+    end
+  end
+
+  assign k_valid = k_r >= 5'(DMTD_K_MIN) && k_r <= 5'(DMTD_K_MAX);
+  assign beat = DEPTH_W'(1) << k_r;
 
   // Measure the age from the local beat edge, which comes (phase mod 1) * N helper cycles before
   // the reference beat edge. When the local beat is longer than N, a small phase may also belong
   // to the local edge one beat earlier, so the middle of the two is taken.
-  assign depth_wrapped = DEPTH_W'($unsigned(i_dmtd_result.phase)) >> (5'(PHASE_W) - i_dmtd_k);
+  assign depth_wrapped = DEPTH_W'($unsigned(i_dmtd_result.phase)) >> (5'(PHASE_W) - k_r);
   assign ambiguous = {1'b0, i_dmtd_result.local_period} > SLOPE_W'(beat)
       && SLOPE_W'(depth_wrapped) + SLOPE_W'(beat) < {1'b0, i_dmtd_result.local_period};
   assign depth = ambiguous ? depth_wrapped + (beat >> 1) : depth_wrapped;
@@ -93,7 +103,7 @@ module mrl_tts_stamp_phase
       results_r <= '0;
       count_r   <= '0;
     end else begin
-      if (!i_dmtd_enabled || i_dmtd_lost || !k_valid) begin
+      if (!i_dmtd_enabled || i_dmtd_lost || !k_valid || k_r != i_dmtd_k) begin
         results_r <= '0;
       end else if (i_dmtd_valid && results_r != 2'd2) begin
         results_r <= results_r + 1'b1;
@@ -138,7 +148,7 @@ module mrl_tts_stamp_phase
   end
 
   // Stage D: scale by 2^(16 - 2k) and add to the phase
-  assign product_shift = SHIFT_W'({i_dmtd_k, 1'b0} - 6'(PHASE_W));
+  assign product_shift = SHIFT_W'({k_r, 1'b0} - 6'(PHASE_W));
   assign extrapolation = product_c_r >>> product_shift;
 
   always_ff @(posedge i_clk) begin

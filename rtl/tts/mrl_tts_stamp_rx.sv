@@ -36,6 +36,10 @@ module mrl_tts_stamp_rx
   logic               fine;
   logic               central;
   logic               late;
+  logic               valid_r;
+  logic               late_r;
+  logic               fine_r;
+  logic [PHASE_W-1:0] position_r;
 
   // Sample the toggle on both edges and the flag on the rising edge
   mrl_sync #(
@@ -109,10 +113,25 @@ module mrl_tts_stamp_rx
     end
   end
 
-  assign o_valid    = close;
-  assign o_late     = late;
-  assign o_fine     = fine;
-  assign o_position = fine ? position : '0;
+  // Register the decision, which keeps the crossing logic out of the multiplier's cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= 1'b0;
+    end else begin
+      valid_r <= close;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_r     <= late;
+    fine_r     <= fine;
+    position_r <= fine ? position : '0;
+  end
+
+  assign o_valid    = valid_r;
+  assign o_late     = late_r;
+  assign o_fine     = fine_r;
+  assign o_position = position_r;
 
 `ifndef SYNTHESIS
   // An event waits at most one cycle for the falling-edge output

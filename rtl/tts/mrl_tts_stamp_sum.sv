@@ -76,7 +76,7 @@ module mrl_tts_stamp_sum
   // The offset stays within one second, so one carry or borrow normalizes the stamp
   a_one_second :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> !sum_more[SUM_W-1] && sum_less < second);
+      o_valid |-> borrow ? !sum_more[SUM_W-1] : sum_less < second);
 
   // The nanoseconds of a stamp are below the second length
   a_stamp_range :
