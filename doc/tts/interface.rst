@@ -88,8 +88,8 @@ helper     The DDMTD samplers, deglitchers, counters and averages restart. The c
            (``DMTD_STATUS.LOST_REF`` and ``LOST_LOCAL``) while the reset lasts and until both beats
            have edges again, and no result is sent. A result in flight is dropped whole or delivered
            whole, never twice.
-reference  Receive marks are ignored while the reset is asserted and for 8 reference cycles after it
-           ends. The reset itself never makes a receive stamp.
+reference  Receive marks are ignored while the reset is asserted and for 10 reference cycles after it
+           ends. The reset itself never makes a receive stamp, and a mark before it is stamped.
 ========== ==========================================================================================
 
 After the core reset ends, the first APB access, the first mark and the first DDMTD result are
@@ -399,13 +399,18 @@ Timestamps
 
 Three sources are stamped: transmit marks, receive marks and pulses. Each stamp is a time of day
 with a 16-bit fraction (2^-16 ns), and a per-source delay register (signed, 2^-16 ns) is added to
-it. Additions are normalized into [0, S) with a carry or borrow of one second.
+it. T(c) enters every stamp with its fraction cut to the upper 16 bits. Additions are normalized
+into [0, S) with one carry or borrow of one second, so each delay, and ``PULSE_DELAY`` plus
+``PULSE_CORR``, must stay below S − 16 ns in magnitude.
+
+Each mark is detected in a cycle s, given below for each source. Its stamp takes the delay
+registers as they are in cycle s + 1 and is written at the end of cycle s + 3.
 
 Transmit stamps
 ---------------
 
-A transmit mark high in cycle ``c`` is stamped T(c) with the fraction cut to its upper 16 bits, plus
-``TX_DELAY``. The stamp is exact, and its fine flag is set.
+A transmit mark high in cycle ``c`` is stamped T(c) plus ``TX_DELAY``, with s = c. The stamp is exact,
+and its fine flag is set.
 
 Receive stamps
 --------------
@@ -415,43 +420,77 @@ sampled high, expressed in local time: T(c) + (t − t_c)/T·A(c), where t_c is 
 ``i_clk`` that starts cycle ``c``, the last local edge at or before the reference edge t. At that edge
 a flop on ``i_clk_ref`` toggles. The core samples the toggle through two synchronizers, one whose
 first flop is clocked by the rising edge of ``i_clk`` and one whose first flop is clocked by the
-falling edge.
+falling edge. The output of the rising-edge synchronizer changes in cycle x, two cycles after its
+first flop takes the new level, and the output of the falling-edge synchronizer changes in cycle y,
+which is x or x + 1. The mark is detected in s = y + 1.
+
+Receive marks must be at least 4 reference cycles apart. A mark less than 4 reference cycles after
+the last accepted mark is ignored.
 
 The position of the reference edge inside the local cycle comes from the latest DDMTD single-beat
-phase, extrapolated to the mark's cycle by the change per beat:
+phase φ, extrapolated to the mark by the phase change per beat that the two beat periods give. The
+result used is the latest one that reached the core at least 5 cycles before x, in cycle v, and
 
-* φ_e = φ + (Δ·a) >> k (arithmetic, 2^-16 cycle), where a is the age of the result in cycles, the
-  cycles since the result reached the core plus 8,
+* d = ``ref_period`` − ``local_period``, the phase change per beat in helper cycles,
+* D = (φ mod 1)·N, the low 16 bits of φ read unsigned and shifted right by 16 − k, the helper cycles
+  by which the measurement, taken at the local beat edge, precedes the reference beat edge. When
+  ``local_period`` > N and D + N < ``local_period``, the measurement may also be one local beat
+  older, and D + N/2 is used instead,
+* a = x − v + 6 + D, the age of the measurement at the mark in cycles,
+* φ_e = φ + (d·a) >> (2k − 16) (arithmetic, 2^-16 cycle),
 
 and p = φ_e mod 1 (its low 16 bits, unsigned) is the reference edge's position after the local edge.
-When p is in [1/4, 3/4) the rising-edge synchronizer saw the toggle without ambiguity, else the
-falling-edge one did, and the stamp's cycle ``c`` follows from which one saw it. The stamp is
-T(c) + p·A(c) + ``RX_DELAY``, and its fine flag is set. It is within 1 ns of the true time.
+When p is in [1/4, 3/4) the rising-edge synchronizer saw the toggle without ambiguity and c = x − 2.
+Otherwise the falling-edge one did, and c = y − 2 for p < 1/4 and c = y − 3 for p ≥ 3/4. The stamp
+is T(c) + (p·A(c) >> 32) + ``RX_DELAY``, and its fine flag is set. It is within 1 ns of the true time
+when the delays of ``i_clk`` and ``i_clk_ref`` to the DDMTD samplers and to the synchronizers are
+matched.
 
-The fine flag is clear, and the stamp is T(c') + ``RX_DELAY`` with c' the cycle before the rising-edge
-synchronizer's first flop changed (within one cycle of the true time), when any of these holds: the
-DDMTD is disabled or lost, no result has arrived since it was enabled, a > 2^(k+1), or
-|(Δ·a) >> k| > 2^13 (an extrapolation of more than 1/8 cycle).
+The fine flag is clear, and the stamp is T(c') + ``RX_DELAY`` with c' = x − 2, the cycle before the
+rising-edge synchronizer's first flop changed (within one cycle of the true time), when any of these
+holds:
+
+* fewer than two results reached the core since the DDMTD was last disabled or lost, both counted up
+  to cycle x − 5 (the first result of a run has no beat periods),
+* x − v ≥ 2^(k+1),
+* \|d\| > N/16,
+* \|(d·a) >> (2k − 16)\| > 2^13 (an extrapolation of more than 1/8 cycle),
+* y is neither x nor x + 1.
 
 Pulse stamps
 ------------
 
-``i_pps_in`` is sampled by two synchronizers, one on each edge of ``i_clk``. A pulse is its rising
-edge after at least 2 cycles low. The first sampling edge that sees it high and the one before it
-bound the arrival to half a cycle. The stamp is the centre of that interval: T(c) − A(c)/4 when the
-rising edge that starts cycle ``c`` is the first to see it, T(c) + A(c)/4 when the falling edge inside
-cycle ``c`` is. Its error is at most a quarter cycle. ``PULSE_DELAY`` and the pending
-``PULSE_CORR`` are added. ``PULSE_CORR`` applies to the next pulse only and is cleared to 0 when a
-pulse uses it. Pulse stamps also go to the servo. Their fine flag is set.
+``i_pps_in`` is sampled by two synchronizers, one on each edge of ``i_clk``. A pulse is a first high
+sample that follows at least four low samples (two cycles low). The first sampling edge that sees it
+high and the one before it bound the arrival to half a cycle. The stamp is the centre of that
+interval: T(c) − (A(c) >> 18) when the rising edge that starts cycle ``c`` is the first to see it,
+T(c) + (A(c) >> 18) when the falling edge inside cycle ``c`` is, with s = c + 2. Its error is at most
+a quarter cycle, plus the truncations to 2^-16 ns. A pulse must stay high for more than half a
+cycle to be seen for certain. ``PULSE_DELAY`` and the pending ``PULSE_CORR`` are added.
+``PULSE_CORR`` applies to the next pulse only and is cleared to 0 at the end of cycle c + 3, unless a
+write of ``PULSE_CORR`` completes in that cycle, which is then kept for the following pulse.
+
+Every pulse is stamped, goes to the servo and raises ``PULSE_IN``, whether or not ``TS_CTRL.PULSE``
+is set, which only decides the FIFO entry. Pulse stamps have their fine flag set.
+
+After the core reset ends in cycle r0 (the first cycle with ``i_rst_n`` high), a receive mark with
+x − 2 < r0 + 4 and a pulse whose first high sample is in a cycle before r0 + 4 are ignored.
 
 FIFO and sequence numbers
 -------------------------
 
-Every stamp of an enabled source (``TS_CTRL``) is written into a 16-entry FIFO. Each source numbers
-its events from 0 after reset, 8 bits, wrapping, including those dropped. A full FIFO drops the new
-entry, counts it in that source's ``TS_LOST`` field (8 bits, saturating), sets the sticky
-``TS_STATUS.OVERFLOW`` and raises ``TS_OVERFLOW``. Writing 1 to ``OVERFLOW`` clears the flag and
-every loss count. Two stamps in one cycle are written in the order transmit, receive, pulse.
+Every stamp of a source enabled in ``TS_CTRL`` (as it is when the stamp is written) is written into
+a 16-entry FIFO. Stamps written in one cycle are written in the order transmit, receive, pulse. A
+write sees the level of the start of its cycle, so a pop in the same cycle does not make room for it.
+Each source numbers its stamps from 0 after reset, 8 bits, wrapping, including those dropped. A
+disabled source makes no entry and does not advance its number.
+
+A full FIFO drops the new entry, counts it in that source's ``TS_LOST`` field (8 bits, saturating),
+sets the sticky ``TS_STATUS.OVERFLOW`` and raises ``TS_OVERFLOW``. Writing 1 to ``OVERFLOW`` clears
+the flag and every loss count. A drop in the cycle of that write is kept, so the flag stays set and
+the count of the dropping source is 1. ``TS_READY`` is raised for every cycle that writes an entry
+and leaves the level at ``TS_CTRL.THRESHOLD`` or above. The event of both interrupts is the cycle
+after the write, in which ``TS_STATUS.LEVEL`` shows the new level.
 
 A read of ``TS_POP`` pops the oldest entry whole into holding registers and returns its first word.
 ``TS_NS``, ``TS_SEC_LO`` and ``TS_SEC_HI`` then read the rest of that entry. A pop of an empty FIFO
