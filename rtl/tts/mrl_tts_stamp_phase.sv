@@ -125,7 +125,7 @@ module mrl_tts_stamp_phase
     end
   end
 
-  // Stage A: age and validity
+  // Form the age
   assign stale_limit = ((COUNT_W + 1)'(beat) << 1) - (COUNT_W + 1)'(5);
 
   always_ff @(posedge i_clk) begin
@@ -134,20 +134,20 @@ module mrl_tts_stamp_phase
     phase_a_r <= phase_r;
   end
 
-  // Stage B: two partial products
+  // Multiply the slope by each half of the age
   always_ff @(posedge i_clk) begin
     high_b_r  <= PART_W'(slope_a_r * $signed({1'b0, age_a_r[AGE_W-1:AGE_LOW_W]}));
     low_b_r   <= PART_W'(slope_a_r * $signed({1'b0, age_a_r[AGE_LOW_W-1:0]}));
     phase_b_r <= phase_a_r;
   end
 
-  // Stage C: product
+  // Sum the partial products
   always_ff @(posedge i_clk) begin
     product_c_r <= (PRODUCT_W'(high_b_r) <<< AGE_LOW_W) + PRODUCT_W'(low_b_r);
     phase_c_r   <= phase_b_r;
   end
 
-  // Stage D: scale by 2^(16 - 2k) and add to the phase
+  // Scale by 2^(16 - 2k) and add to the phase
   assign product_shift = SHIFT_W'({k_r, 1'b0} - 6'(PHASE_W));
   assign extrapolation = product_c_r >>> product_shift;
 
