@@ -198,6 +198,8 @@ class DmtdBench;
       "reset_core": test_reset_core();
       "registers": test_registers();
       "handshake": test_handshake();
+      "quick_reenable": test_quick_reenable();
+      "reset_flags": test_reset_flags();
       default: error($sformatf("no test named %s", test));
     endcase
     finish(test);

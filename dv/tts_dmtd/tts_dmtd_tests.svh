@@ -795,3 +795,108 @@ task test_handshake();
   if (clean_delivered < 1000 || src_resets < 10 || dst_resets < 10)
     error("too little traffic or too few resets");
 endtask
+
+// Disable and enable again back to back, at points around a result in flight
+task test_quick_reenable();
+  start(10, 0.3, 0.0);
+  configure(10, 0, 1);
+  wait_results(4, 6.0);
+  read_expect(ADDR_LOST_COUNT, 0, "before the first round");
+  for (int round = 0; round < 12; round++) begin
+    int at_disable;
+    int at_enable;
+    logic [7:0] last_seq;
+    wait_results(2, 4.0);
+    last_seq = monitor.records[$].result.seq;
+
+    // Stop a few cycles after a reference edge, while its result is being formed or taken
+    @(posedge vif.probe_edge);
+    repeat (round) @(posedge vif.clk);
+    write_expect(ADDR_CTRL, ctrl_word(1'b0, 10, 0, 1), 1'b0, "quick disable");
+    @(negedge vif.clk);
+    at_disable = monitor.records.size();
+    write_expect(ADDR_CTRL, ctrl_word(1'b1, 10, 0, 1), 1'b0, "quick enable");
+    at_enable = monitor.records.size();
+    if (at_enable != at_disable)
+      error($sformatf("round %0d: a result arrived while disabled", round));
+
+    // No result of the old run may follow, and the new run's results come a beat later at most
+    #(helper_cycles(300));
+    if (monitor.records.size() != at_enable)
+      error($sformatf(
+            "round %0d: result %0d crossed after the re-enable, last before it %0d",
+            round,
+            monitor.records[at_enable].result.seq,
+            last_seq
+            ));
+    wait_results(3, 5.0);
+    if (monitor.records.size() > at_enable && monitor.records[at_enable].result.delta != 0)
+      error($sformatf("round %0d: first result after the re-enable is not a new run", round));
+    note("quick_reenable", $sformatf(
+         "round %0d: stopped %0d cycles after a reference edge, %0d results since",
+         round,
+         round,
+         monitor.records.size() - at_enable
+         ));
+  end
+  read_expect(ADDR_LOST_COUNT, 0, "after quick re-enables");
+  if (monitor.lost_events != 0)
+    error($sformatf("%0d lost events from re-enables", monitor.lost_events));
+endtask
+
+// A bad helper ratio sets both flags, which must read 0 after a core reset or a disable
+task test_reset_flags();
+  logic [31:0] value;
+  bit refused;
+  start(10, 0.2, 0.0);
+  set_helper(10.0);
+  for (int round = 0; round < 4; round++) begin
+    int events;
+    int length;
+    int flagged;
+    configure(10, 0, 1);
+    wait_results(8, 40.0);
+    repeat (8) @(negedge vif.clk);
+    regs.read(ADDR_STATUS, value, refused);
+    if (value[3:0] != 4'hC || !vif.mismatch)
+      error($sformatf("round %0d: status 0x%08h with a helper at f/1.1", round, value));
+
+    // Reset the core for a few cycles, or disable by a write in odd rounds
+    events = monitor.mismatch_events;
+    length = 1 + round / 2;
+    if (round % 2 == 0) begin
+      @(posedge vif.clk);
+      #0.1;
+      vif.rst_n = 1'b0;
+      repeat (length) @(posedge vif.clk);
+      #0.1;
+      vif.rst_n = 1'b1;
+    end else begin
+      disable_unit();
+    end
+    regs.read(ADDR_STATUS, value, refused);
+    if (value[3:0] != 4'h3)
+      error($sformatf("round %0d: first status read 0x%08h while disabled", round, value));
+    flagged = 0;
+    repeat (40) begin
+      @(negedge vif.clk);
+      if (vif.mismatch) flagged++;
+    end
+    regs.read(ADDR_STATUS, value, refused);
+    if (value[3:0] != 4'h3)
+      error($sformatf("round %0d: status 0x%08h while disabled", round, value));
+    if (flagged != 0)
+      error($sformatf("round %0d: mismatch level for %0d cycles while disabled", round, flagged));
+    if (monitor.mismatch_events != events)
+      error($sformatf(
+            "round %0d: %0d mismatch events while disabled", round, monitor.mismatch_events - events
+            ));
+    note("reset_flags", $sformatf(
+         "round %0d: %s, flags read 0 while disabled",
+         round,
+         round % 2 == 0 ? $sformatf(
+             "core reset of %0d cycles", length
+         ) : "disable by a write"
+         ));
+  end
+endtask

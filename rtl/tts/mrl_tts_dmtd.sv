@@ -39,10 +39,20 @@ module mrl_tts_dmtd
   logic                                lost_local_sync;
   logic                                mismatch_sync;
   logic                                local_range_sync;
+  logic                                running_sync;
+  logic                                run_nxt;
+  logic                                run_r;
+  logic                                started_r;
+  logic                                live;
+  logic                                lost_ref_level;
+  logic                                lost_local_level;
+  logic                                mismatch_level;
+  logic                                local_range_level;
   logic                                crossing_open;
 
   // Helper domain
-  logic                                enable;
+  logic                                run;
+  logic                                running_r;
   logic             [         K_W-1:0] k_r;
   logic             [         M_W-1:0] m_r;
   logic             [    GLITCH_W-1:0] glitch_r;
@@ -80,10 +90,10 @@ module mrl_tts_dmtd
       .o_rsp         (o_rsp),
       .i_result_valid(o_result_valid),
       .i_result      (o_result),
-      .i_lost_ref    (lost_ref_sync),
-      .i_lost_local  (lost_local_sync),
-      .i_mismatch    (mismatch_sync),
-      .i_local_range (local_range_sync),
+      .i_lost_ref    (lost_ref_level),
+      .i_lost_local  (lost_local_level),
+      .i_mismatch    (mismatch_level),
+      .i_local_range (local_range_level),
       .o_enable      (ctrl_enable),
       .o_k           (ctrl_k),
       .o_m           (ctrl_m),
@@ -95,22 +105,60 @@ module mrl_tts_dmtd
   assign o_enabled = ctrl_enable;
   assign o_k       = ctrl_k;
 
-  // Bring the enable into the helper domain
-  mrl_sync u_enable_sync (
+  // Start a run only after the helper was seen stopped. A disable that is too short for the helper
+  // to notice is then held until it does, so every run is a new one on both sides.
+  assign run_nxt   = ctrl_enable && (run_r || !running_sync);
+
+  // Take results and flags once the helper runs the run that was asked for
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r     <= 1'b0;
+      started_r <= 1'b0;
+    end else begin
+      run_r     <= run_nxt;
+      started_r <= run_nxt && (started_r || running_sync);
+    end
+  end
+
+  assign live = started_r && ctrl_enable;
+
+  // Bring the run request into the helper domain
+  mrl_sync u_run_sync (
       .i_clk  (i_clk_dmtd),
       .i_rst_n(i_dmtd_rst_n),
-      .i_async(ctrl_enable),
-      .o_sync (enable)
+      .i_async(run_r),
+      .o_sync (run)
   );
 
-  // Copy the fields while disabled. They are stable for the whole run, and a write that follows a
-  // disable cannot reach a helper that still sees the enable.
+  // Run once the crossing is empty. A result taken before the helper saw the stop then reaches a
+  // core that is not yet taking results, and is dropped there.
+  always_ff @(posedge i_clk_dmtd) begin
+    if (!i_dmtd_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= run && (running_r || result_ready);
+    end
+  end
+
+  // Bring the helper's state back to the core. It reads as running from a core reset until the
+  // helper is heard, so a refilling synchronizer cannot start a run.
+  mrl_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_running_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(running_r),
+      .o_sync (running_sync)
+  );
+
+  // Copy the fields while stopped. They are stable for the whole run, because the core only asks
+  // for a run while enabled.
   always_ff @(posedge i_clk_dmtd) begin
     if (!i_dmtd_rst_n) begin
       k_r      <= K_RESET;
       m_r      <= '0;
       glitch_r <= GLITCH_RESET;
-    end else if (!enable) begin
+    end else if (!running_r) begin
       k_r      <= ctrl_k;
       m_r      <= ctrl_m;
       glitch_r <= ctrl_glitch;
@@ -123,7 +171,7 @@ module mrl_tts_dmtd
     if (!i_dmtd_rst_n) begin
       count_r     <= '0;
       run_count_r <= '0;
-    end else if (enable) begin
+    end else if (running_r) begin
       count_r     <= count_r + 1'b1;
       run_count_r <= run_count_r + 1'b1;
     end else begin
@@ -144,7 +192,7 @@ module mrl_tts_dmtd
       .i_clk        (i_clk_dmtd),
       .i_rst_n      (i_dmtd_rst_n),
       .i_sampled_clk(i_clk_ref),
-      .i_enable     (enable),
+      .i_enable     (running_r),
       .i_glitch     (glitch_r),
       .i_run_count  (run_count_r),
       .i_lost_limit (lost_limit),
@@ -161,7 +209,7 @@ module mrl_tts_dmtd
       .i_clk        (i_clk_dmtd),
       .i_rst_n      (i_dmtd_rst_n),
       .i_sampled_clk(i_clk),
-      .i_enable     (enable),
+      .i_enable     (running_r),
       .i_glitch     (glitch_r),
       .i_run_count  (run_count_r),
       .i_lost_limit (lost_limit),
@@ -178,7 +226,7 @@ module mrl_tts_dmtd
   mrl_tts_dmtd_phase u_phase (
       .i_clk          (i_clk_dmtd),
       .i_rst_n        (i_dmtd_rst_n),
-      .i_enable       (enable),
+      .i_enable       (running_r),
       .i_k            (k_r),
       .i_m            (m_r),
       .i_ref_edge     (ref_edge),
@@ -195,16 +243,16 @@ module mrl_tts_dmtd
       .o_result       (result)
   );
 
-  // Results to the core. The crossing's destination is held in reset while disabled, so a result
-  // in flight at a core reset or a disable is dropped whole.
-  assign crossing_open = i_rst_n && ctrl_enable;
+  // Results to the core. The crossing's destination is held in reset until the run has started, so
+  // a result in flight at a core reset or a disable is dropped whole.
+  assign crossing_open = i_rst_n && live;
 
   mrl_cdc_handshake #(
       .WIDTH($bits(tts_dmtd_result_t))
   ) u_crossing (
       .i_src_clk  (i_clk_dmtd),
       .i_src_rst_n(i_dmtd_rst_n),
-      .i_src_valid(result_valid),
+      .i_src_valid(result_valid && running_r),
       .i_src_data (result),
       .o_src_ready(result_ready),
       .i_dst_clk  (i_clk),
@@ -246,8 +294,14 @@ module mrl_tts_dmtd
       .o_sync (local_range_sync)
   );
 
-  assign o_lost     = lost_ref_sync || lost_local_sync;
-  assign o_mismatch = mismatch_sync;
+  // Show the helper's flags only for the started run, so they read as stopped while disabled
+  assign lost_ref_level    = lost_ref_sync || !live;
+  assign lost_local_level  = lost_local_sync || !live;
+  assign mismatch_level    = mismatch_sync && live;
+  assign local_range_level = local_range_sync && live;
+
+  assign o_lost            = lost_ref_level || lost_local_level;
+  assign o_mismatch        = mismatch_level;
 
 `ifndef SYNTHESIS
   // A result reaches the core at most once per beat
@@ -259,8 +313,8 @@ module mrl_tts_dmtd
 
   // The shared tag count trails the helper count by G - 1 while enabled
   property p_run_count;
-    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) enable && $past(
-        enable
+    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) running_r && $past(
+        running_r
     ) |-> run_count_r == count_r - DMTD_COUNT_W'(glitch_r) + 1'b1;
   endproperty
   a_run_count :
@@ -268,7 +322,7 @@ module mrl_tts_dmtd
 
   // The copied fields hold for the whole run
   property p_fields_held;
-    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) enable |-> $stable(
+    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) running_r |-> $stable(
         {k_r, m_r, glitch_r}
     );
   endproperty
@@ -278,11 +332,40 @@ module mrl_tts_dmtd
   // The copy matches the register when it is taken
   property p_fields_copied;
     @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) $rose(
-        enable
+        running_r
     ) |-> {k_r, m_r, glitch_r} == {ctrl_k, ctrl_m, ctrl_glitch};
   endproperty
   a_fields_copied :
   assert property (p_fields_copied);
+
+  // A run is asked for only after the helper was seen stopped
+  property p_run_after_stop;
+    @(posedge i_clk) disable iff (!i_rst_n) $rose(
+        run_r
+    ) |-> $past(
+        !running_sync
+    );
+  endproperty
+  a_run_after_stop :
+  assert property (p_run_after_stop);
+
+  // Results are taken only during a run that was asked for
+  property p_started_in_run;
+    @(posedge i_clk) disable iff (!i_rst_n) started_r |-> run_r;
+  endproperty
+  a_started_in_run :
+  assert property (p_started_in_run);
+
+  // The helper runs only with an empty crossing behind it
+  property p_running_after_idle;
+    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) $rose(
+        running_r
+    ) |-> $past(
+        result_ready
+    );
+  endproperty
+  a_running_after_idle :
+  assert property (p_running_after_idle);
 `endif
 
 endmodule
