@@ -297,10 +297,18 @@ DDMTD phase detector
 
 The DDMTD is configured in the core domain by ``DMTD_CTRL``. Its fields must not change while it is
 enabled, so a write that changes ``K``, ``M`` or ``GLITCH`` while ``ENABLE`` is 1 (before or after
-the write) is refused, as is ``K`` outside 10 to 16, ``M`` above 8 or ``GLITCH`` of 0. The helper
-domain takes the enable through a synchronizer and the fields, which are stable by then, directly.
-While disabled, the helper domain holds its counters and sends nothing, and the core takes no result,
-so a result in flight when ``ENABLE`` falls (by a write or by the core reset) is dropped whole.
+the write) is refused, as is ``K`` outside 10 to 16, ``M`` above 8 or ``GLITCH`` of 0.
+
+Each enable starts a new run, which the core and the helper domain agree on through a four-phase
+handshake of two synchronized levels. The core requests a run while ``ENABLE`` is 1, but raises the
+request only after it has seen the helper domain stopped. The helper domain copies ``K``, ``M`` and
+``GLITCH`` into its own registers while it is stopped, and it starts running when it sees the request
+and no result is open in the crossing. It stops as soon as it sees the request low. The run has
+started, for the core, when the core sees the helper domain running while its request is up and
+``ENABLE`` is 1. While stopped, the helper domain holds its counters and sends nothing, and the core
+takes no result until the run has started, so a result in flight when ``ENABLE`` falls (by a write or
+by the core reset) is dropped whole, even when ``ENABLE`` rises again before the helper domain has
+seen it fall. In that case the new run starts once the helper domain has stopped.
 
 Sampling and edges
 ------------------
@@ -346,14 +354,16 @@ exactly when the helper clock is right, so a measured reference period more than
 sets the helper-ratio mismatch flag, and a period within N/16 clears it. The local beat's period is
 N/(1 + ε(N+1)) for a local frequency offset ε, so it is only checked against the pull-in range:
 outside N − N/4 to N + N/2 it sets ``LOCAL_RANGE``, which is status only, and within it clears it.
-Both flags read 0 while the DDMTD is disabled.
+Both flags read 0 from the cycle in which ``ENABLE`` is 0 until the next run has started.
 
 A beat with no rising edge for 2N helper cycles (since its last edge, or since enable) is lost. While
 either beat is lost no result is sent and the lost flag is high. The first rising edge of a beat after
 it was lost is ignored, because a clock that stopped low and starts again makes a rising step
 anywhere in the beat. The flag falls when both beats have had a counted edge again, so a stopped
-clock is back within two beats of its restart. Each rise of the flag while ``ENABLE`` is 1 counts in
-``DMTD_LOST_COUNT`` and raises ``REF_LOST``. The rise that follows a disable does not.
+clock is back within two beats of its restart. The lost flag reads 1 from the cycle in which
+``ENABLE`` is 0 until the next run has started. Each rise of the flag while ``ENABLE`` is 1 counts in
+``DMTD_LOST_COUNT`` and raises ``REF_LOST``, so a loss or a helper reset during a run counts, and a
+disable, a core reset or the start of a run does not.
 
 Results
 -------
@@ -382,7 +392,8 @@ a beat with glitches that G does not cover can cause.
 
 Results arrive at the beat rate f/(N+1), one every N + 1 cycles at most. The handshake takes a few
 cycles of each clock, so results never queue. The lost and mismatch flags also reach the core as
-levels through two-flop synchronizers, so the core sees them when no result arrives.
+levels through two-flop synchronizers, so the core sees them when no result arrives. The core shows
+them only while the run has started.
 
 DDMTD registers
 ---------------
@@ -404,8 +415,9 @@ Offset Name               Access Reset        Description
 0x420  DMTD_LOST_COUNT    R      0            Bits 15:0, rises of the lost flag, saturates
 ====== ================== ====== ============ ======================================================
 
-``DMTD_STATUS`` bits 3:0 are the synchronized levels, so ``LOST_REF`` and ``LOST_LOCAL`` read 1 while
-the DDMTD is disabled.
+``DMTD_STATUS`` bits 3:0 are the synchronized levels while the run has started. Otherwise
+``LOST_REF`` and ``LOST_LOCAL`` read 1 and ``MISMATCH`` and ``LOCAL_RANGE`` read 0, so bits 3:0 read
+0x3 from the cycle in which ``ENABLE`` is 0, after a core reset, and until the run has started.
 
 Timestamps
 ==========

@@ -18,7 +18,7 @@ handshake and the level synchronizers run on ``i_clk`` and are reset by ``i_rst_
 ======================= ============================================================================
 Module                  Contents
 ======================= ============================================================================
-``mrl_tts_dmtd``        enable synchronizer, copy of the fields, helper count and tag count, period
+``mrl_tts_dmtd``        run handshake, copy of the fields, helper count and tag count, period
                         limits, the result handshake and the four level synchronizers
 ``mrl_tts_dmtd_beat``   one per beat: sampler, deglitcher, edge tag, period, range flag, silence
                         timer and lost flag
@@ -43,11 +43,36 @@ Port                Dir   Width             Description
 ``o_result``        out   tts_dmtd_result_t Latest delivered result, held until the next one
 ``o_enabled``       out   1                 ``DMTD_CTRL.ENABLE``
 ``o_k``             out   5                 ``DMTD_CTRL.K``
-``o_lost``          out   1                 Synchronized lost flag of either beat
-``o_mismatch``      out   1                 Synchronized helper-ratio mismatch flag
+``o_lost``          out   1                 Lost flag of either beat, 1 unless a run has started
+``o_mismatch``      out   1                 Helper-ratio mismatch flag, 0 unless a run has started
 ``o_irq_ref_lost``  out   1                 One-cycle pulse on a rise of ``o_lost`` while enabled
 ``o_irq_mismatch``  out   1                 One-cycle pulse on a rise of ``o_mismatch``
 =================== ===== ================= ================================================================
+
+Runs
+----
+
+The core and the helper agree on every run with a four-phase handshake of two levels. The core raises
+its run request one cycle after ``ENABLE`` rises, but only once it has seen the helper stopped, and
+drops it in the cycle after ``ENABLE`` falls. The helper takes the request through an ``mrl_sync``
+and starts running when the request is up and its side of the result handshake is idle, with no
+request or acknowledge up. It stops as soon as it sees the request low. Its running level returns to
+the core through an ``mrl_sync`` whose reset value is 1, so after a core reset the core waits until it
+has really seen the helper stopped.
+
+The run has started, for the core, once it sees the helper running while its own request is still up
+and ``ENABLE`` is 1. Only then does the core take results and show the helper's flags. Every helper
+block below uses the running level as its enable.
+
+This ordering covers the short disable. When ``ENABLE`` falls and rises again before the helper has
+noticed, the core holds its request low until the helper has stopped, so the helper always restarts
+with cleared beats, stages and flags. A result that the helper took just before it stopped is still
+open in the result handshake. The helper does not run again until that transfer has closed, and the
+core does not take results until the helper runs, so the core acknowledges that result without
+taking it. For the same reason the lost flag that the stop raises is high before the new run starts,
+so it is never counted, and the mismatch and range flags have been cleared by the time they are shown
+again. The cost is a start that is a few cycles slower, and the DDMTD cannot start again while the
+helper clock is stopped.
 
 Beats
 -----
@@ -128,23 +153,31 @@ Crossings
 ================================ ========= ========= ===================================================
 Signal                           From      To        Crossing
 ================================ ========= ========= ===================================================
-``ENABLE``                       core      helper    ``mrl_sync``
-``K``, ``M``, ``GLITCH``         core      helper    copied into helper registers while the synchronized
-                                                     enable is low
+run request                      core      helper    ``mrl_sync``
+running                          helper    core      ``mrl_sync`` with a reset value of 1
+``K``, ``M``, ``GLITCH``         core      helper    copied into helper registers while the helper is
+                                                     stopped
 result                           helper    core      ``mrl_cdc_handshake``, 129 bits
 ``LOST_REF``, ``LOST_LOCAL``     helper    core      ``mrl_sync`` with a reset value of 1
 ``MISMATCH``, ``LOCAL_RANGE``    helper    core      ``mrl_sync``
 ``i_clk``, ``i_clk_ref``         clock     helper    sampled as data by the samplers, untimed
 ================================ ========= ========= ===================================================
 
-The fields are copied while the helper sees the DDMTD disabled, rather than read directly. A write
-that disables the DDMTD can be followed two core cycles later by a write of new fields while the
-helper still sees the enable, and the copy keeps those helper cycles on the old fields. The copy is
-constrained like the first flop of a synchronizer, one helper period, datapath only.
+The fields are copied while the helper is stopped, rather than read directly. A write that disables
+the DDMTD can be followed two core cycles later by a write of new fields while the helper still runs,
+and the copy keeps those helper cycles on the old fields. The core raises its run request only while
+``ENABLE`` is 1, when the fields cannot change, so they are stable for at least two helper cycles
+before the helper starts. The copy is constrained like the first flop of a synchronizer, one helper
+period, datapath only.
 
-The handshake's destination side is reset by ``i_rst_n`` and by ``DMTD_CTRL.ENABLE`` being 0. A
+The handshake's destination side is held in reset by ``i_rst_n`` and until the run has started. A
 destination in reset acknowledges and drops every request it sees, so a result in flight when you
 disable the DDMTD, or when the core resets, is dropped whole, and the helper is never stalled.
+
+The four flags are shown only while the run has started. Otherwise ``LOST_REF`` and ``LOST_LOCAL``
+read 1 and ``MISMATCH`` and ``LOCAL_RANGE`` read 0, in the status, on ``o_lost`` and ``o_mismatch``,
+and to the interrupt edge detectors. The synchronizers refill after a core reset while the flags are
+hidden, so a refill raises no event.
 
 Handshake
 ---------
@@ -186,14 +219,17 @@ Resets
 ========== ========================================================================================
 Reset      Effect
 ========== ========================================================================================
-core       ``DMTD_CTRL`` takes its reset value, so the helper sees the DDMTD disabled within three
-           helper cycles. The handshake's destination resets and drops a result in flight. The lost
-           synchronizers read 1 and the others 0, and the latest result reads 0 until the next one
-           arrives. The first register access after the reset is served normally.
+core       ``DMTD_CTRL`` takes its reset value and the run request falls, so the helper stops within
+           three helper cycles. The handshake's destination resets and drops a result in flight. The
+           lost flags read 1 and the others 0 until a new run has started, and the latest result
+           reads 0 until the next one arrives. The first register access after the reset is served
+           normally.
 helper     The samplers, deglitchers, counters, stages and the source side of the handshake restart.
            The lost flags are reset to 1, so the core sees them while the reset lasts, and ``seq``
            restarts at 0 with the first result. A result whose request the core has already sampled
-           is delivered whole, and one that has not reached the core is dropped whole.
+           is delivered whole, and one that has not reached the core is dropped whole. The run
+           request stays up, and the helper runs again once the handshake's source has waited out
+           its seven cycles. The core counts the rise of the lost flag as a loss.
 ========== ========================================================================================
 
 Registers
@@ -207,8 +243,9 @@ of 16 needs five bits.
 The latest result is the handshake's output register, so no copy is kept. It reads 0 until the first
 result after a core reset. A read of ``DMTD_AVERAGE_LO`` copies bits 47:32 of the latest average into
 the holding register that ``DMTD_AVERAGE_HI`` reads. ``DMTD_LOST_COUNT`` and ``o_irq_ref_lost`` take a
-rise of the synchronized lost flag only while ``ENABLE`` is 1, so disabling the DDMTD, which raises
-the flag, counts nothing.
+rise of the shown lost flag only while ``ENABLE`` is 1. Disabling the DDMTD raises the flag in the
+cycle in which ``ENABLE`` is already 0, and a new run starts with the flag already high, so neither
+counts.
 
 Testbench
 ---------
@@ -220,25 +257,29 @@ The model is written from the interface specification. It predicts each phase wi
 cycle of the true phase at the result's arrival, and the change per beat, the running phase, the
 window averages, the flags and the numbering bit for bit from the received phases.
 
-================= ======================================================================================
-Test              Checks
-================= ======================================================================================
-``phase_sweep``   64 phases over a whole cycle at N = 2^10, through the wrap, and the running phase
-                  advancing by the whole sweep
-``averaging``     M of 1, 4, 32 and 256 with a drifting phase that crosses the wrap
-``periods``       both periods at 0 and ±100 ppm local offset
-``lost_ref``      the reference stopped and restarted: flag timing, status, count, interrupt, new run
-``lost_local``    the same for the local clock, which also stops the core
-``mismatch``      no mismatch at ±10 ppm at N = 2^14, and helpers at N = 1152, 1056 and 1100 for
-                  N = 1024 (flagged, cleared, flagged)
-``local_range``   the local range flag at +400, −300 and −350 ppm
-``k_range``       phase and period at k of 10, 12 and 16
-``glitch``        10 ps RMS jitter on every clock: G of 1 makes extra edges, G of 8 keeps every result
-``reset_helper``  helper resets timed after the crossing's request and inside the stages
-``reset_core``    core resets timed after the crossing's request, first access after the reset
-``registers``     reset values, field refusals, read-only and unmapped addresses, holding register
-``handshake``     the proof harness below with random clocks and resets, and a scoreboard of every item
-================= ======================================================================================
+================== ======================================================================================
+Test               Checks
+================== ======================================================================================
+``phase_sweep``    64 phases over a whole cycle at N = 2^10, through the wrap, and the running phase
+                   advancing by the whole sweep
+``averaging``      M of 1, 4, 32 and 256 with a drifting phase that crosses the wrap
+``periods``        both periods at 0 and ±100 ppm local offset
+``lost_ref``       the reference stopped and restarted: flag timing, status, count, interrupt, new run
+``lost_local``     the same for the local clock, which also stops the core
+``mismatch``       no mismatch at ±10 ppm at N = 2^14, and helpers at N = 1152, 1056 and 1100 for
+                   N = 1024 (flagged, cleared, flagged)
+``local_range``    the local range flag at +400, −300 and −350 ppm
+``k_range``        phase and period at k of 10, 12 and 16
+``glitch``         10 ps RMS jitter on every clock: G of 1 makes extra edges, G of 8 keeps every result
+``reset_helper``   helper resets timed after the crossing's request and inside the stages
+``reset_core``     core resets timed after the crossing's request, first access after the reset
+``registers``      reset values, field refusals, read-only and unmapped addresses, holding register
+``handshake``      the proof harness below with random clocks and resets, and a scoreboard of every item
+``quick_reenable`` a disable and an immediate enable, 0 to 11 cycles after a reference edge: no result
+                   of the old run after the enable, a new run, no loss counted
+``reset_flags``    a helper at f/1.1 flags both ranges, then a core reset of 1 or 2 cycles or a disable:
+                   status 0x3 from the first access, no mismatch level or event
+================== ======================================================================================
 
 Measured by ``make test-tts_dmtd``, the worst phase error of the sweep is 5.56 ps at N = 2^10, where
 one helper cycle is 7.81 ps, and the error at N = 2^16 is 0.024 ps against a resolution of 0.122 ps.
@@ -277,9 +318,12 @@ Property                     Meaning
 ``p_first_no_delta``         the first result of a run has no change
 ``p_offer_stable``           an offered result holds until taken or replaced
 ``p_result_spacing``         two results never reach the core in consecutive cycles
-``p_run_count``              the tag count trails the helper count by G − 1 while enabled
-``p_fields_held``            the helper's copy of the fields holds while enabled
-``p_fields_copied``          the copy equals the register when the helper sees the enable
+``p_run_count``              the tag count trails the helper count by G − 1 while running
+``p_fields_held``            the helper's copy of the fields holds while running
+``p_fields_copied``          the copy equals the register when the helper starts a run
+``p_run_after_stop``         the core raises its run request only after it has seen the helper stopped
+``p_started_in_run``         the run has started only while the core requests it
+``p_running_after_idle``     the helper starts running only with an idle result handshake
 ``p_fields_stable``          the register fields never change while enabled
 ``p_fields_in_range``        the register fields stay in their ranges
 ``p_one_access``             the register port never writes and reads in one cycle
