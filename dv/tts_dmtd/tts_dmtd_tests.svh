@@ -547,6 +547,11 @@ task test_reset_helper();
          ));
   end
   check_segments("helper resets", first);
+
+  // Every helper reset during a run counts as one loss
+  read_expect(ADDR_LOST_COUNT, 10, "after ten helper resets");
+  if (monitor.lost_events != 10)
+    error($sformatf("%0d lost events for ten helper resets", monitor.lost_events));
 endtask
 
 // Core resets timed into transfers

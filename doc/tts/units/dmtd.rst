@@ -271,7 +271,8 @@ Test               Checks
 ``local_range``    the local range flag at +400, −300 and −350 ppm
 ``k_range``        phase and period at k of 10, 12 and 16
 ``glitch``         10 ps RMS jitter on every clock: G of 1 makes extra edges, G of 8 keeps every result
-``reset_helper``   helper resets timed after the crossing's request and inside the stages
+``reset_helper``   helper resets timed after the crossing's request and inside the stages, one loss
+                   counted for each
 ``reset_core``     core resets timed after the crossing's request, first access after the reset
 ``registers``      reset values, field refusals, read-only and unmapped addresses, holding register
 ``handshake``      the proof harness below with random clocks and resets, and a scoreboard of every item
