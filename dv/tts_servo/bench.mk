@@ -3,7 +3,8 @@
 
 TTS_SERVO_BUILD := build/tts_servo
 TTS_SERVO_TESTS := registers exact_dmtd exact_pulse exact_firmware response_dmtd response_rate latency \
-                   clamps step lock holdover holdover_other mode_change timeouts reset_mid_update
+                   clamps step lock holdover holdover_other mode_change timeouts reset_mid_update \
+                   error_forms cancel
 TTS_SERVO_RTL := rtl/tts/mrl_tts_pkg.sv rtl/tts/mrl_tts_servo_mult.sv rtl/tts/mrl_tts_servo_filter.sv \
                  rtl/tts/mrl_tts_servo.sv
 TTS_SERVO_BENCH := dv/tts_servo/servo_if.sv dv/tts_servo/servo_bench_pkg.sv dv/tts_servo/servo_tb.sv

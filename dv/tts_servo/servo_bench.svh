@@ -17,6 +17,7 @@ class ServoBench;
   int steps_seen;
   longint last_step_offset;
   longint last_event[3];
+  longint last_access;
 
   function new(virtual servo_if vif);
     this.vif = vif;
@@ -136,16 +137,18 @@ class ServoBench;
     in.rst_n = 1;
   endtask
 
-  // Register port
+  // Register port, driven as the APB slave drives it: one access cycle, then a setup cycle
   task access (bit write, bit [11:0] addr, bit [31:0] data, output bit refused,
                output bit [31:0] rdata);
     in.req.write = write;
     in.req.read  = !write;
     in.req.addr  = addr;
     in.req.wdata = write ? data : 32'(rng.next64());
+    last_access  = cycle;
     tick();
     refused = last_rsp.refused;
     rdata   = last_rsp.rdata;
+    tick();
   endtask
 
   task write_reg(bit [11:0] addr, bit [31:0] data);
@@ -204,8 +207,8 @@ class ServoBench;
 
   task fw_error(longint error);
     write_reg(SERVO_FW_ERROR_LO, error[31:0]);
-    last_event[SRC_FIRMWARE] = cycle;
     write_reg(SERVO_FW_ERROR_HI, {16'h0, error[47:32]});
+    last_event[SRC_FIRMWARE] = last_access + 1;
   endtask
 
   // Run until the update in flight has been committed and its output shown

@@ -45,6 +45,13 @@ class ServoModel;
   longint unsigned        fw_age;
   bit                     pulse_fault_last;
 
+  // Control and firmware writes, acted on in the next cycle
+  bit                     start_pending;
+  bit                     stop_pending;
+  bit                     ctrl_written;
+  bit                     preset_written;
+  bit                     fw_update_pending;
+
   // Update in flight
   bit                     pending;
   int                     pending_age;
@@ -116,6 +123,11 @@ class ServoModel;
     pulse_age = 0;
     fw_age = 0;
     pulse_fault_last = 0;
+    start_pending = 0;
+    stop_pending = 0;
+    ctrl_written = 0;
+    preset_written = 0;
+    fw_update_pending = 0;
     pending = 0;
     pending_age = 0;
     dco_word = 0;
@@ -246,10 +258,10 @@ class ServoModel;
     if (read_only(addr)) return 1;
     case (addr)
       SERVO_CTRL:
-      return data[1:0] == 3 || (state != ST_IDLE &&
+      return data[1:0] == 3 || ((run || state != ST_IDLE) &&
                                 (data[1:0] != source || data[2] != actuator_rate));
       SERVO_COUNTS: return data[7:0] == 0 || data[15:8] == 0;
-      SERVO_FW_ERROR_HI: return source != SRC_FIRMWARE || pending;
+      SERVO_FW_ERROR_HI: return source != SRC_FIRMWARE || pending || fw_update_pending;
       default: return 0;
     endcase
   endfunction
@@ -258,7 +270,7 @@ class ServoModel;
     bit dmtd_fault;
     bit pulse_fault;
     bit fw_fault;
-    faults(in, 0, dmtd_fault, pulse_fault, fw_fault);
+    faults(in, fw_update_pending, dmtd_fault, pulse_fault, fw_fault);
     case (addr)
       SERVO_CTRL: return {25'h0, step_enable, hold, run, 1'b0, actuator_rate, source};
       SERVO_STATE:
@@ -305,6 +317,7 @@ class ServoModel;
     bit write;
     bit write_ctrl;
     bit write_preset;
+    bit write_fw;
     bit fw_event;
     bit start;
     bit stop;
@@ -325,8 +338,6 @@ class ServoModel;
     bit dmtd_fault;
     bit fw_fault;
     int next_state;
-    longint preset_next;
-    bit actuator_next;
     longint out_next;
     bit out_load;
     servo_result_t r;
@@ -342,9 +353,10 @@ class ServoModel;
     write = in.req.write && !refused(in.req);
     write_ctrl = write && addr == SERVO_CTRL;
     write_preset = write && addr == SERVO_PRESET;
-    fw_event = write && addr == SERVO_FW_ERROR_HI;
-    start = write_ctrl && data[4] && state == ST_IDLE;
-    stop = write_ctrl && !data[4];
+    write_fw = write && addr == SERVO_FW_ERROR_HI;
+    start = start_pending;
+    stop = stop_pending;
+    fw_event = fw_update_pending;
 
     // Faults and updates
     faults(in, fw_event, dmtd_fault, pulse_fault, fw_fault);
@@ -358,7 +370,7 @@ class ServoModel;
       end
       SRC_FIRMWARE: begin
         update  = fw_event;
-        measure = wrap48({data[15:0], fw_error_lo});
+        measure = wrap48({fw_error_hi, fw_error_lo});
       end
       default: begin
         update  = in.dmtd_valid && in.dmtd_result.average_valid;
@@ -398,13 +410,11 @@ class ServoModel;
     end
 
     // Output
-    preset_next = write_preset ? longint'($signed(data)) : longint'($signed(preset));
-    actuator_next = write_ctrl ? data[2] : actuator_rate;
     out_next = out;
     out_load = 0;
     if (next_state == ST_IDLE) begin
-      out_next = preset_next;
-      out_load = running || write_preset || write_ctrl;
+      out_next = longint'($signed(preset));
+      out_load = running || preset_written || ctrl_written;
     end else if (next_state == ST_HOLDOVER && state != ST_HOLDOVER) begin
       out_next = average >>> 16;
       out_load = 1;
@@ -412,7 +422,7 @@ class ServoModel;
       out_next = r.out;
       out_load = 1;
     end
-    dco_valid = out_load && !actuator_next;
+    dco_valid = out_load && !actuator_rate;
     if (dco_valid) dco_word = clamp(out_next, -(64'sd1 <<< 23), (64'sd1 <<< 23) - 1);
     step_valid = take_step;
     if (take_step) step_offset = r.error;
@@ -430,8 +440,8 @@ class ServoModel;
 
     // Integrator and average
     if (next_state == ST_IDLE) begin
-      integ   = preset_next <<< 16;
-      average = preset_next <<< 16;
+      integ   = longint'($signed(preset)) <<< 16;
+      average = longint'($signed(preset)) <<< 16;
     end else if (run_filter) begin
       if (!r.clamped) integ = r.integ;
       if (state == ST_LOCKED) average = r.average;
@@ -494,6 +504,13 @@ class ServoModel;
     pulse_age = (in.pulse_valid || start) ? 1 :
         (pulse_age == 64'hFFFF_FFFF ? pulse_age : pulse_age + 1);
     fw_age = (fw_event || start) ? 1 : (fw_age == 64'hFFFF_FFFF ? fw_age : fw_age + 1);
+
+    // Writes to act on in the next cycle
+    start_pending = write_ctrl && data[4] && !run;
+    stop_pending = write_ctrl && !data[4];
+    ctrl_written = write_ctrl;
+    preset_written = write_preset;
+    fw_update_pending = write_fw;
 
     // Settings
     if (write) begin

@@ -28,6 +28,8 @@ class ServoTests extends ServoBench;
       "mode_change":      test_mode_change();
       "timeouts":         test_timeouts();
       "reset_mid_update": test_reset_mid_update();
+      "error_forms":      test_error_forms();
+      "cancel":           test_cancel();
       default:            fail($sformatf("no test named %s", name));
     endcase
     if (errors == 0) $display("PASS tts_servo.%s", name);
@@ -347,6 +349,7 @@ class ServoTests extends ServoBench;
   // One update of a source from the plant
   task deliver(int source, bit from_plant);
     longint measure;
+    bit refused;
     measure = plant.measure();
     if (!from_plant || rng.chance(2)) measure = rng.range(-(64'sd1 <<< 40), 64'sd1 <<< 40);
     case (source)
@@ -356,10 +359,7 @@ class ServoTests extends ServoBench;
         if (model.source == SRC_FIRMWARE) begin
           if (rng.chance(1)) measure = rng.range(-(64'sd1 <<< 46), 64'sd1 <<< 46);
           write_reg(SERVO_FW_ERROR_LO, 32'(-measure));
-          in.req.write = 1;
-          in.req.addr  = SERVO_FW_ERROR_HI;
-          in.req.wdata = {16'h0, 16'((-measure) >>> 32)};
-          tick();
+          try_write(SERVO_FW_ERROR_HI, {16'h0, 16'((-measure) >>> 32)}, refused);
         end
       end
     endcase
@@ -457,10 +457,10 @@ class ServoTests extends ServoBench;
     kp = real'(kp_mant) / 2048.0;
     ki = real'(ki_mant) / 65536.0;
 
-    // Firmware samples the error one cycle before the update, so the latency is one more
-    tolerance = 2.0 * ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 1, 0, 4000) +
-        2.0 * ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 1, 1, 4000) +
-        ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 1, 2, 4000) / 65536.0;
+    // Firmware samples the error when it writes the low word, three cycles before the update
+    tolerance = 2.0 * ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 3, 0, 4000) +
+        2.0 * ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 3, 1, 4000) +
+        ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 3, 2, 4000) / 65536.0;
     $display("tts_servo.response_rate: tolerance %0.2f (2^-16 ns) from the impulse responses",
              tolerance);
 
@@ -469,7 +469,7 @@ class ServoTests extends ServoBench;
     write_setting(SERVO_INT_LIMIT, 32'h7FFF_FFFF);
     write_reg(SERVO_FW_TIMEOUT, 32'hFFFF_FFFF);
     plant = new(20.0 * 65536.0 + 0.5, drift, 0.0, gain, 0.0, 1);
-    floating = new(kp, ki, drift, gain, interval, LATENCY + 1, 1, plant.phase, 0.0);
+    floating = new(kp, ki, drift, gain, interval, LATENCY + 3, 1, plant.phase, 0.0);
     start(SRC_FIRMWARE, 1);
 
     for (int n = 0; n < total; n++) begin
@@ -550,8 +550,8 @@ class ServoTests extends ServoBench;
         SRC_PULSE: pulse_stamp(-777);
         default: begin
           write_reg(SERVO_FW_ERROR_LO, 777);
-          strobe = cycle;
           write_reg(SERVO_FW_ERROR_HI, 0);
+          strobe = last_access + 1;
         end
       endcase
       while (vif.dco_valid !== 1'b1 && cycle < strobe + 40) tick();
@@ -566,12 +566,17 @@ class ServoTests extends ServoBench;
     start(SRC_FIRMWARE);
     read_reg(SERVO_UPDATES, data);
     fw_error(100);
-    for (int i = 0; i < COMMIT_STEP; i++) begin
+    for (int i = 0; i < COMMIT_STEP / 2; i++) begin
       try_write(SERVO_FW_ERROR_HI, 0, refused);
-      check(refused, $sformatf("firmware error accepted %0d cycles into an update", i + 1));
+      check(refused, $sformatf(
+            "firmware error accepted %0d cycles into an update",
+            last_access - last_event[SRC_FIRMWARE]
+            ));
     end
+    try_write(SERVO_FW_ERROR_HI, 0, refused);
+    check(!refused, "firmware error refused after the update");
     settle();
-    expect_reg(SERVO_UPDATES, data + 1, "updates after refused writes");
+    expect_reg(SERVO_UPDATES, data + 2, "updates after refused writes");
     stop(SRC_FIRMWARE);
     start(SRC_DMTD);
     dmtd_result(0);
@@ -723,12 +728,12 @@ class ServoTests extends ServoBench;
     average = 40 <<< 16;
 
     $display("- declare after three in a row");
-    pattern = '{50, -100, 101, 50, 0};
+    pattern = '{50, -100, 101, 100, -100};
     foreach (pattern[i]) begin
       fw_update(pattern[i]);
       check(model.state == ST_TRACK, $sformatf("locked after update %0d", i));
     end
-    fw_update(-20);
+    fw_update(100);
     check(model.state == ST_LOCKED && events[EV_LOCK_GAINED] == 1, "no lock after three");
 
     // The integrator holds the preset, so the output is the error plus 40
@@ -814,8 +819,8 @@ class ServoTests extends ServoBench;
       5: write_reg(SERVO_CTRL, 32'(source) | CTRL_RUN | CTRL_HOLD);
       default: ;
     endcase
-    fault_cycle = cycle;
-    while (model.state != ST_HOLDOVER && cycle < fault_cycle + 4000) tick();
+    fault_cycle = cause == 5 ? last_access + 1 : cycle;
+    while (events[EV_HOLD_ENTERED] == 0 && cycle < fault_cycle + 4000) tick();
     case (cause)
       0, 1, 5:
       check(cycle == fault_cycle + 1, $sformatf(
@@ -963,47 +968,26 @@ class ServoTests extends ServoBench;
 
   // Exact timeout cycles and one pulse missing interrupt per gap
   task test_timeouts();
-    longint started;
-    longint dmtd_seen;
-    longint pulse_seen;
-    longint hold_seen;
-    longint missing_seen;
     bit [31:0] data;
+
+    timeout_case(SRC_DMTD, SERVO_DMTD_TIMEOUT, 700, 8);
+    timeout_case(SRC_PULSE, SERVO_PULSE_TIMEOUT, 900, 9);
+    timeout_case(SRC_FIRMWARE, SERVO_FW_TIMEOUT, 1100, 10);
 
     write_reg(SERVO_DMTD_TIMEOUT, 700);
     write_reg(SERVO_PULSE_TIMEOUT, 900);
-    write_reg(SERVO_FW_TIMEOUT, 1100);
     start(SRC_FIRMWARE);
-    started = cycle - 1;
-    dmtd_seen = -1;
-    pulse_seen = -1;
-    hold_seen = -1;
-    missing_seen = -1;
-
-    $display("- timeouts from the start");
-    while (cycle < started + 1200) begin
-      read_reg(SERVO_STATE, data);
-      if (data[8] && dmtd_seen < 0) dmtd_seen = cycle - 1 - started;
-      if (data[9] && pulse_seen < 0) pulse_seen = cycle - 1 - started;
-      if (data[1:0] == ST_HOLDOVER && hold_seen < 0) hold_seen = cycle - 1 - started;
-      if (vif.irq[EV_PULSE_MISSING] && missing_seen < 0) missing_seen = cycle - started;
-    end
-    check(dmtd_seen == 700, $sformatf("DDMTD fault after %0d cycles", dmtd_seen));
-    check(pulse_seen == 900, $sformatf("pulse fault after %0d cycles", pulse_seen));
-    check(missing_seen == 901, $sformatf("pulse missing interrupt after %0d cycles", missing_seen));
-    check(hold_seen == 1101, $sformatf("holdover after %0d cycles", hold_seen));
-    check(events[EV_PULSE_MISSING] == 1, "pulse missing interrupts");
-
+    clear_counts();
     $display("- a pulse restarts its timeout, one interrupt per gap");
     pulse_stamp(0);
     run_cycles(850);
     pulse_stamp(0);
     run_cycles(850);
-    check(events[EV_PULSE_MISSING] == 1, "interrupt inside the timeout");
+    check(events[EV_PULSE_MISSING] == 0, "interrupt inside the timeout");
     run_cycles(200);
-    check(events[EV_PULSE_MISSING] == 2, "no interrupt for the second gap");
+    check(events[EV_PULSE_MISSING] == 1, "no interrupt for the gap");
     run_cycles(3000);
-    check(events[EV_PULSE_MISSING] == 2, "more than one interrupt per gap");
+    check(events[EV_PULSE_MISSING] == 1, "more than one interrupt per gap");
 
     $display("- a timeout written shorter than the gap");
     dmtd_result(0, 0);
@@ -1014,6 +998,52 @@ class ServoTests extends ServoBench;
     dmtd_result(0, 0);
     read_reg(SERVO_STATE, data);
     check(!data[8], "result did not restart the timeout");
+
+    $display("- a pulse in the timeout's own cycle");
+    stop(SRC_FIRMWARE);
+    write_reg(SERVO_PULSE_TIMEOUT, 500);
+    start(SRC_PULSE);
+    clear_counts();
+    for (int i = 0; i < 4; i++) begin
+      pulse_stamp(0);
+      run_cycles(499);
+    end
+    check(events[EV_PULSE_MISSING] == 0 && model.state == ST_TRACK,
+          "pulse at the timeout counted as missing");
+    run_cycles(1);
+    pulse_stamp(0);
+    check(events[EV_PULSE_MISSING] == 1 && model.state == ST_HOLDOVER,
+          "pulse one cycle late not missing");
+  endtask
+
+  // One timeout: the entry into holdover in its own mode, and its fault bit around the timeout
+  task timeout_case(int source, bit [11:0] address, int timeout, int fault_bit);
+    longint started;
+    bit [31:0] data;
+
+    $display("- timeout of source %0d", source);
+    write_reg(SERVO_DMTD_TIMEOUT, 32'hFFFF_FFFF);
+    write_reg(SERVO_PULSE_TIMEOUT, 32'hFFFF_FFFF);
+    write_reg(SERVO_FW_TIMEOUT, 32'hFFFF_FFFF);
+    write_reg(address, timeout);
+    clear_counts();
+    start(source);
+    started = last_access + 1;
+    while (events[EV_HOLD_ENTERED] == 0 && cycle < started + timeout + 100) tick();
+    check(cycle == started + timeout + 1, $sformatf(
+          "holdover %0d cycles after the start", cycle - started));
+    if (source == SRC_PULSE) check(events[EV_PULSE_MISSING] == 1, "no pulse missing interrupt");
+    stop(source);
+
+    for (int offset = -1; offset <= 0; offset++) begin
+      start((source + 1) % 3);
+      started = last_access + 1;
+      run_cycles(started + timeout + offset - cycle);
+      read_reg(SERVO_STATE, data);
+      check(data[fault_bit] == (offset == 0), $sformatf(
+            "fault bit %0d at %0d cycles: %0b", fault_bit, timeout + offset, data[fault_bit]));
+      stop((source + 1) % 3);
+    end
   endtask
 
   // Core reset at every step of an update
@@ -1038,6 +1068,157 @@ class ServoTests extends ServoBench;
       fw_update(-250);
       expect_reg(SERVO_OUT, -250, "first update after reset");
       stop(SRC_FIRMWARE);
+    end
+  endtask
+  // Error formation at its boundaries
+  task test_error_forms();
+    longint half;
+    bit [31:0] data;
+
+    gains(0, 0, 0, 0);
+    write_reg(SERVO_DMTD_TIMEOUT, 32'hFFFF_FFFF);
+    write_reg(SERVO_PULSE_TIMEOUT, 32'hFFFF_FFFF);
+    write_reg(SERVO_FW_TIMEOUT, 32'hFFFF_FFFF);
+
+    $display("- pulse time error at half a second");
+    in.second = 30'd1000;
+    half = 1000 <<< 15;
+    start(SRC_PULSE);
+    pulse_error(half - 1, -(half - 1));
+    pulse_error(half, half);
+    pulse_error(0, 0);
+    pulse_error(2 * half - 1, 1);
+    stop(SRC_PULSE);
+
+    $display("- firmware error sign");
+    write_setting(SERVO_STEP_THRESHOLD, 0);
+    start(SRC_FIRMWARE, 0, CTRL_STEP);
+    write_reg(SERVO_FW_ERROR_LO, 32'hFFFF_0000);
+    write_reg(SERVO_FW_ERROR_HI, 32'h0000_FFFF);
+    settle();
+    expect_reg(SERVO_ERROR, 32'hFFFF_0000, "firmware error");
+    check(steps_seen == 1 && last_step_offset == -65536, "step offset of a negative error");
+    stop(SRC_FIRMWARE);
+
+    $display("- target alignment rounding");
+    dmtd_pair(32767, 32767, -32767);
+    dmtd_pair(32768, 32768, 32768);
+    dmtd_pair(-32768, -32768, 32768);
+    dmtd_pair(-32769, -32769, -32767);
+    write_setting(SERVO_SETPOINT, 1000);
+    dmtd_pair(33767, 33767, -32767);
+    write_setting(SERVO_SETPOINT, 0);
+
+    $display("- target through the 48-bit wrap");
+    dmtd_pair((64'sd1 <<< 47) - 10, -(64'sd1 <<< 47) + 5, -5);
+
+    $display("- setpoint slew");
+    start(SRC_DMTD);
+    dmtd_result(0);
+    settle();
+    write_setting(SERVO_SETPOINT_SLEW, 1000);
+    write_setting(SERVO_SETPOINT, 1000);
+    dmtd_error(0, 1000);
+    write_setting(SERVO_SETPOINT, 3001);
+    dmtd_error(0, 2000);
+    dmtd_error(0, 3000);
+    dmtd_error(0, 3001);
+    write_setting(SERVO_SETPOINT, -1);
+    dmtd_error(0, 2001);
+    stop(SRC_DMTD);
+  endtask
+
+  task pulse_error(longint time_error, longint expected);
+    pulse_stamp(time_error);
+    settle();
+    expect_reg(SERVO_ERROR, 32'(expected), $sformatf("pulse at %0d", time_error));
+  endtask
+
+  task dmtd_error(longint average, longint expected);
+    dmtd_result(average);
+    settle();
+    expect_reg(SERVO_ERROR, 32'(expected), $sformatf("result %0d", average));
+  endtask
+
+  // Align on one result and check the error of the next
+  task dmtd_pair(longint first, longint second, longint expected);
+    start(SRC_DMTD);
+    dmtd_error(first, 0);
+    dmtd_error(second, expected);
+    stop(SRC_DMTD);
+  endtask
+
+  // Updates in flight when the state changes, a fault appears or the servo stops
+  task test_cancel();
+    bit [31:0] updates;
+    bit [31:0] average;
+
+    gains(1, 0, 0, 0);
+    write_reg(SERVO_PRESET, 5);
+    write_setting(SERVO_LOCK_THRESHOLD, 32'hFFFF_FFFF);
+    write_setting(SERVO_UNLOCK_THRESHOLD, 32'hFFFF_FFFF);
+    write_setting(SERVO_COUNTS, 32'h0000_0202);
+    write_reg(SERVO_DMTD_TIMEOUT, 32'hFFFF_FFFF);
+    write_reg(SERVO_FW_TIMEOUT, 32'hFFFF_FFFF);
+
+    for (int at = 1; at <= COMMIT_STEP; at++) begin
+      $display("- hold, stop and a short fault %0d cycles into an update", at);
+      start(SRC_FIRMWARE);
+      fw_update(100);
+      read_reg(SERVO_UPDATES, updates);
+      read_reg(SERVO_AVERAGE, average);
+      fw_error(900);
+      run_cycles(at - 2 < 0 ? 0 : at - 2);
+      write_reg(SERVO_CTRL, SRC_FIRMWARE | CTRL_RUN | CTRL_HOLD);
+      settle();
+      run_cycles(2);
+      expect_reg(SERVO_UPDATES, updates, "update committed after hold");
+      expect_reg(SERVO_OUT, average, "output after hold");
+      write_reg(SERVO_CTRL, SRC_FIRMWARE | CTRL_RUN);
+
+      // A good update cut by hold does not count toward the resume
+      fw_error(100);
+      run_cycles(at - 1);
+      write_reg(SERVO_CTRL, SRC_FIRMWARE | CTRL_RUN | CTRL_HOLD);
+      write_reg(SERVO_CTRL, SRC_FIRMWARE | CTRL_RUN);
+      settle();
+      fw_update(100);
+      check(model.state == ST_HOLDOVER, "resumed on a cut update");
+      fw_update(100);
+      check(model.state == ST_TRACK, "no resume after two good updates");
+
+      fw_error(-700);
+      run_cycles(at - 1);
+      stop(SRC_FIRMWARE);
+      settle();
+      expect_reg(SERVO_OUT, 5, "output after a stop in flight");
+
+      // A short DDMTD fault in flight
+      start(SRC_DMTD);
+      dmtd_result(0);
+      settle();
+      read_reg(SERVO_UPDATES, updates);
+      dmtd_result(400);
+      run_cycles(at - 1);
+      in.dmtd_lost = 1;
+      tick();
+      in.dmtd_lost = 0;
+      settle();
+      check(model.state == ST_HOLDOVER, "no holdover on a short fault");
+      expect_reg(SERVO_UPDATES, updates, "update committed through a fault");
+      dmtd_result(0);
+      run_cycles(at - 1);
+      in.dmtd_mismatch = 1;
+      tick();
+      in.dmtd_mismatch = 0;
+      settle();
+      dmtd_result(0);
+      settle();
+      check(model.state == ST_HOLDOVER, "resumed on an update cut by a fault");
+      dmtd_result(0);
+      settle();
+      check(model.state == ST_TRACK, "no resume after two good results");
+      stop(SRC_DMTD);
     end
   endtask
 endclass

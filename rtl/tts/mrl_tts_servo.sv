@@ -163,8 +163,11 @@ module mrl_tts_servo
   tts_servo_source_e                          wdata_source;
 
   // Events and faults
-  logic                                       start;
-  logic                                       stop;
+  logic                                       start_r;
+  logic                                       stop_r;
+  logic                                       ctrl_written_r;
+  logic                                       preset_written_r;
+  logic                                       fw_update_r;
   logic                                       running;
   logic                                       tracking;
   logic                                       dmtd_timeout_fault;
@@ -203,8 +206,6 @@ module mrl_tts_servo
   logic                                       filter_unlock;
 
   // Output loads
-  logic signed       [             OUT_W-1:0] preset_next;
-  logic                                       actuator_rate_next;
   logic signed       [             OUT_W-1:0] out_next;
   logic                                       out_load;
   logic                                       idle_load;
@@ -229,9 +230,9 @@ module mrl_tts_servo
 
   // Judge the writes
   assign wdata_source = tts_servo_source_e'(i_reg.wdata[1:0]);
-  assign ctrl_refused = i_reg.wdata[1:0] == 2'd3 || (state_r != SERVO_IDLE &&
+  assign ctrl_refused = i_reg.wdata[1:0] == 2'd3 || ((run_r || state_r != SERVO_IDLE) &&
       (wdata_source != source_r || i_reg.wdata[CTRL_ACTUATOR] != actuator_rate_r));
-  assign fw_error_refused = source_r != SOURCE_FIRMWARE || busy;
+  assign fw_error_refused = source_r != SOURCE_FIRMWARE || busy || fw_update_r;
 
   always_comb begin
     reg_refused = !reg_known;
@@ -356,11 +357,27 @@ module mrl_tts_servo
   end
 
   assign o_rsp.refused = (i_reg.read || i_reg.write) && reg_refused;
-  assign o_rsp.rdata = (i_reg.read && !reg_refused) ? reg_rdata : '0;
+  assign o_rsp.rdata   = (i_reg.read && !reg_refused) ? reg_rdata : '0;
+
+  // Act on control and firmware writes in the next cycle. The write data comes straight from the
+  // APB, so it is kept away from the state, timeout and update logic.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_r <= 1'b0;
+      stop_r <= 1'b0;
+      ctrl_written_r <= 1'b0;
+      preset_written_r <= 1'b0;
+      fw_update_r <= 1'b0;
+    end else begin
+      start_r <= write_ctrl && i_reg.wdata[CTRL_RUN] && !run_r;
+      stop_r <= write_ctrl && !i_reg.wdata[CTRL_RUN];
+      ctrl_written_r <= write_ctrl;
+      preset_written_r <= write_preset;
+      fw_update_r <= write_fw_error;
+    end
+  end
 
   // Count the cycles since each source's last event or the start
-  assign start = write_ctrl && i_reg.wdata[CTRL_RUN] && state_r == SERVO_IDLE;
-  assign stop = write_ctrl && !i_reg.wdata[CTRL_RUN];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -369,17 +386,17 @@ module mrl_tts_servo
       fw_age_r <= '0;
       pulse_fault_r <= 1'b0;
     end else begin
-      if (i_dmtd_valid || start) begin
+      if (i_dmtd_valid || start_r) begin
         dmtd_age_r <= TIMEOUT_W'(1);
       end else if (dmtd_age_r != '1) begin
         dmtd_age_r <= dmtd_age_r + 1'b1;
       end
-      if (i_pulse_valid || start) begin
+      if (i_pulse_valid || start_r) begin
         pulse_age_r <= TIMEOUT_W'(1);
       end else if (pulse_age_r != '1) begin
         pulse_age_r <= pulse_age_r + 1'b1;
       end
-      if (write_fw_error || start) begin
+      if (fw_update_r || start_r) begin
         fw_age_r <= TIMEOUT_W'(1);
       end else if (fw_age_r != '1) begin
         fw_age_r <= fw_age_r + 1'b1;
@@ -392,7 +409,7 @@ module mrl_tts_servo
   assign dmtd_timeout_fault = !i_dmtd_valid && dmtd_age_r >= dmtd_timeout_r;
   assign dmtd_fault = i_dmtd_lost || i_dmtd_mismatch || dmtd_timeout_fault;
   assign pulse_fault = !i_pulse_valid && pulse_age_r >= pulse_timeout_r;
-  assign fw_fault = !write_fw_error && fw_age_r >= fw_timeout_r;
+  assign fw_fault = !fw_update_r && fw_age_r >= fw_timeout_r;
 
   always_comb begin
     case (source_r)
@@ -414,8 +431,8 @@ module mrl_tts_servo
         update_measure = ERROR_W'({i_pulse_stamp.ns, i_pulse_stamp.frac});
       end
       SOURCE_FIRMWARE: begin
-        update = write_fw_error;
-        update_measure = {i_reg.wdata[ERROR_W-REG_DATA_W-1:0], fw_error_lo_r};
+        update = fw_update_r;
+        update_measure = {fw_error_hi_r, fw_error_lo_r};
       end
       default: begin
         update = i_dmtd_valid && i_dmtd_result.average_valid;
@@ -424,9 +441,9 @@ module mrl_tts_servo
     endcase
   end
 
-  assign accept = update && running && !busy && !stop && !hold_cause;
-  assign cancel = busy && (stop || hold_cause);
-  assign commit = done && !stop && !hold_cause;
+  assign accept = update && running && !busy && !stop_r && !hold_cause;
+  assign cancel = busy && (stop_r || hold_cause);
+  assign commit = done && !stop_r && !hold_cause;
 
   mrl_tts_servo_filter u_filter (
       .i_clk             (i_clk),
@@ -480,9 +497,9 @@ module mrl_tts_servo
   // Choose the next state
   always_comb begin
     state_nxt = state_r;
-    if (stop) begin
+    if (stop_r) begin
       state_nxt = SERVO_IDLE;
-    end else if (start) begin
+    end else if (start_r) begin
       state_nxt = SERVO_TRACK;
     end else if (hold_cause) begin
       state_nxt = SERVO_HOLDOVER;
@@ -512,7 +529,7 @@ module mrl_tts_servo
     end else begin
       state_r <= state_nxt;
 
-      if (start) begin
+      if (start_r) begin
         lock_count_r <= '0;
         good_count_r <= '0;
         align_r <= 1'b1;
@@ -557,15 +574,13 @@ module mrl_tts_servo
   end
 
   // Load the output, the integrator and the holdover average
-  assign preset_next = write_preset ? $signed(i_reg.wdata) : preset_r;
-  assign actuator_rate_next = write_ctrl ? i_reg.wdata[CTRL_ACTUATOR] : actuator_rate_r;
-  assign idle_load = state_nxt == SERVO_IDLE && (running || write_preset || write_ctrl);
+  assign idle_load = state_nxt == SERVO_IDLE && (running || preset_written_r || ctrl_written_r);
 
   always_comb begin
     out_next = out_r;
     out_load = 1'b0;
     if (state_nxt == SERVO_IDLE) begin
-      out_next = preset_next;
+      out_next = preset_r;
       out_load = idle_load;
     end else if (state_nxt == SERVO_HOLDOVER && state_r != SERVO_HOLDOVER) begin
       out_next = average_r[INTEG_W-1:INTEG_FRAC_W];
@@ -584,8 +599,8 @@ module mrl_tts_servo
     end else begin
       out_r <= out_next;
       if (state_nxt == SERVO_IDLE) begin
-        integ_r   <= {preset_next, 16'h0};
-        average_r <= {preset_next, 16'h0};
+        integ_r   <= {preset_r, 16'h0};
+        average_r <= {preset_r, 16'h0};
       end else if (commit && run_filter) begin
         if (!filter_out_clamped) begin
           integ_r <= filter_integ;
@@ -607,8 +622,8 @@ module mrl_tts_servo
       step_valid_r <= 1'b0;
       step_offset_r <= '0;
     end else begin
-      dco_valid_r <= out_load && !actuator_rate_next;
-      if (out_load && !actuator_rate_next) begin
+      dco_valid_r <= out_load && !actuator_rate_r;
+      if (out_load && !actuator_rate_r) begin
         if (out_next > OUT_W'(DCO_MAX)) begin
           dco_word_r <= DCO_MAX;
         end else if (out_next < OUT_W'(DCO_MIN)) begin
@@ -661,33 +676,34 @@ module mrl_tts_servo
   assign o_irq_step = irq_step_r;
 
 `ifndef SYNTHESIS
+  logic [2:0] mode;
+  logic [2:0] mode_last;
+  logic [COUNT_W+COUNT_W+ERROR_W-REG_DATA_W:0] guarded;
+  logic [COUNT_W+COUNT_W+ERROR_W-REG_DATA_W:0] guarded_last;
+  logic step_used_last;
+
+  assign mode = {source_r, actuator_rate_r};
+  assign guarded = {run_r, resume_count_r, lock_count_limit_r, fw_error_hi_r};
+
+  always_ff @(posedge i_clk) begin
+    mode_last <= mode;
+    guarded_last <= guarded;
+    step_used_last <= step_used_r;
+  end
+
   // Register port
   a_refused_changes_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg.write && reg_refused |=> $stable(
-      source_r
-  ) && $stable(
-      actuator_rate_r
-  ) && $stable(
-      run_r
-  ) && $stable(
-      resume_count_r
-  ) && $stable(
-      lock_count_limit_r
-  ) && $stable(
-      fw_error_hi_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reg.write && reg_refused |=> mode == mode_last && guarded == guarded_last);
 
   // Mode held while running
   a_mode_through_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      running && state_nxt != SERVO_IDLE |=> $stable(
-      source_r
-  ) && $stable(
-      actuator_rate_r
-  ));
+      running && state_nxt != SERVO_IDLE |=> mode == mode_last);
 
   a_run_matches_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) run_r == running);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !start_r && !stop_r |-> run_r == running);
 
   // State transitions
   a_idle_leads_to_track :
@@ -715,9 +731,7 @@ module mrl_tts_servo
 
   a_step_once_per_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_step_valid |-> step_used_r && source_r != SOURCE_DMTD && $past(
-      !step_used_r
-  ));
+      o_step_valid |-> step_used_r && source_r != SOURCE_DMTD && !step_used_last);
 
   a_holdover_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -49,90 +49,93 @@ module mrl_tts_servo_filter
 
   localparam int SUM_W = INTEG_W + 2;
   localparam int PRODUCT_W = GAIN_MANT_W + OUT_W;
-  localparam int STEP_W = 5;
+  localparam int STEPS = 18;
   localparam logic signed [OUT_W-1:0] SAT_MAX = {1'b0, {(OUT_W - 1) {1'b1}}};
   localparam logic signed [OUT_W-1:0] SAT_MIN = {1'b1, {(OUT_W - 1) {1'b0}}};
 
   // Program steps, numbered by the cycle after the update strobe
-  localparam logic [STEP_W-1:0] STEP_IDLE = 5'd0;
-  localparam logic [STEP_W-1:0] STEP_GOAL = 5'd1;
-  localparam logic [STEP_W-1:0] STEP_DIFF = 5'd2;
-  localparam logic [STEP_W-1:0] STEP_SLEW_TEST = 5'd3;
-  localparam logic [STEP_W-1:0] STEP_SLEW = 5'd4;
-  localparam logic [STEP_W-1:0] STEP_ERROR = 5'd5;
-  localparam logic [STEP_W-1:0] STEP_MAGNITUDE = 5'd6;
-  localparam logic [STEP_W-1:0] STEP_STEP_TEST = 5'd7;
-  localparam logic [STEP_W-1:0] STEP_LOCK_TEST = 5'd8;
-  localparam logic [STEP_W-1:0] STEP_UNLOCK_TEST = 5'd9;
-  localparam logic [STEP_W-1:0] STEP_RANGE_TEST = 5'd10;
-  localparam logic [STEP_W-1:0] STEP_INTEG = 5'd11;
-  localparam logic [STEP_W-1:0] STEP_INTEG_LIMIT = 5'd12;
-  localparam logic [STEP_W-1:0] STEP_SUM = 5'd13;
-  localparam logic [STEP_W-1:0] STEP_OUT_LIMIT = 5'd14;
-  localparam logic [STEP_W-1:0] STEP_AVERAGE_DIFF = 5'd15;
-  localparam logic [STEP_W-1:0] STEP_AVERAGE_SHIFT = 5'd16;
-  localparam logic [STEP_W-1:0] STEP_AVERAGE = 5'd17;
-  localparam logic [STEP_W-1:0] STEP_COMMIT = 5'd18;
+  localparam int STEP_GOAL = 1;
+  localparam int STEP_DIFF = 2;
+  localparam int STEP_SLEW_TEST = 3;
+  localparam int STEP_SLEW = 4;
+  localparam int STEP_ERROR = 5;
+  localparam int STEP_MAGNITUDE = 6;
+  localparam int STEP_STEP_TEST = 7;
+  localparam int STEP_LOCK_TEST = 8;
+  localparam int STEP_UNLOCK_TEST = 9;
+  localparam int STEP_RANGE_TEST = 10;
+  localparam int STEP_INTEG = 11;
+  localparam int STEP_INTEG_LIMIT = 12;
+  localparam int STEP_SUM = 13;
+  localparam int STEP_OUT_LIMIT = 14;
+  localparam int STEP_AVERAGE_DIFF = 15;
+  localparam int STEP_AVERAGE_SHIFT = 16;
+  localparam int STEP_AVERAGE = 17;
+  localparam int STEP_COMMIT = 18;
 
-  // Sequencer
-  logic              [            STEP_W-1:0] step_r;
-  tts_servo_source_e                          source_r;
-  logic                                       align_r;
+  // Sequencer, one bit per step so that no select waits for a decoder
+  logic [STEPS:1] step_r;
+  tts_servo_source_e source_r;
+  logic align_r;
 
   // Scratch registers. The goal register later holds |e|, and the measurement register the
   // proportional term, because their uses never overlap.
-  logic signed       [           ERROR_W-1:0] measure_r;
-  logic signed       [           ERROR_W-1:0] goal_r;
-  logic signed       [             SUM_W-1:0] acc_r;
-  logic signed       [             SUM_W-1:0] shifted_r;
-  logic                                       diff_negative_r;
-  logic                                       within_r;
-  logic                                       pulse_late_r;
+  logic signed [ERROR_W-1:0] measure_r;
+  logic signed [ERROR_W-1:0] goal_r;
+  logic signed [SUM_W-1:0] acc_r;
+  logic signed [SUM_W-1:0] shifted_r;
+  logic diff_negative_r;
+  logic within_r;
+  logic pulse_late_r;
 
   // Results
-  logic signed       [          UNWRAP_W-1:0] target_r;
-  logic signed       [        REG_DATA_W-1:0] cycles_r;
-  logic signed       [           ERROR_W-1:0] error_r;
-  logic signed       [             OUT_W-1:0] error_sat_r;
-  logic signed       [           INTEG_W-1:0] integ_r;
-  logic signed       [             OUT_W-1:0] out_r;
-  logic                                       out_clamped_r;
-  logic                                       step_over_r;
-  logic                                       step_in_range_r;
-  logic                                       lock_in_r;
-  logic                                       unlock_r;
+  logic signed [UNWRAP_W-1:0] target_r;
+  logic signed [REG_DATA_W-1:0] cycles_r;
+  logic signed [ERROR_W-1:0] error_r;
+  logic signed [OUT_W-1:0] error_sat_r;
+  logic signed [INTEG_W-1:0] integ_r;
+  logic signed [OUT_W-1:0] out_r;
+  logic out_clamped_r;
+  logic step_over_r;
+  logic step_in_range_r;
+  logic lock_in_r;
+  logic unlock_r;
 
   // Adder and its operands
-  logic signed       [             SUM_W-1:0] operand_a;
-  logic signed       [             SUM_W-1:0] operand_b;
-  logic                                       invert_b;
-  logic                                       carry_in;
-  logic signed       [             SUM_W-1:0] sum;
+  logic signed [SUM_W-1:0] operand_a;
+  logic signed [SUM_W-1:0] operand_b;
+  logic invert_b;
+  logic carry_in;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SUM_W:0] sum_carry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [SUM_W-1:0] sum;
 
   // Multiplier and shifter
-  logic                                       mult_valid;
-  logic                                       product_valid;
-  logic signed       [       GAIN_MANT_W-1:0] mult_gain;
-  logic signed       [         PRODUCT_W-1:0] product;
-  logic signed       [             SUM_W-1:0] shift_in;
-  logic              [      GAIN_SHIFT_W-1:0] shift_amount;
-  logic signed       [             SUM_W-1:0] shift_out;
+  logic mult_valid;
+  logic product_valid;
+  logic signed [GAIN_MANT_W-1:0] mult_gain;
+  logic signed [PRODUCT_W-1:0] product;
+  logic signed [SUM_W-1:0] shift_in;
+  logic [GAIN_SHIFT_W-1:0] shift_amount;
+  logic signed [SUM_W-1:0] shift_out;
 
   // Clamp tests
-  logic signed       [SUM_W-INTEG_FRAC_W-1:0] integ_whole;
-  logic signed       [  SUM_W-INTEG_FRAC_W:0] integ_over_test;
-  logic signed       [  SUM_W-INTEG_FRAC_W:0] integ_under_test;
-  logic signed       [               SUM_W:0] out_over_test;
-  logic signed       [               SUM_W:0] out_under_test;
-  logic                                       integ_over;
-  logic                                       integ_under;
-  logic                                       out_over;
-  logic                                       out_under;
+  logic signed [SUM_W-INTEG_FRAC_W-1:0] integ_whole;
+  logic signed [SUM_W-INTEG_FRAC_W:0] integ_over_test;
+  logic signed [SUM_W-INTEG_FRAC_W:0] integ_under_test;
+  logic signed [SUM_W:0] out_over_test;
+  logic signed [SUM_W:0] out_under_test;
+  logic integ_over;
+  logic integ_under;
+  logic out_over;
+  logic out_under;
 
-  logic signed       [           ERROR_W-1:0] second_scaled;
-  logic signed       [           ERROR_W-1:0] second_half;
-  logic                                       is_dmtd;
-  logic                                       is_pulse;
+  logic signed [ERROR_W-1:0] second_scaled;
+  logic signed [ERROR_W-1:0] second_half;
+  logic is_dmtd;
+  logic is_pulse;
+  logic [REG_DATA_W-1:0] threshold;
 
   assign is_dmtd = source_r == SOURCE_DMTD;
   assign is_pulse = source_r == SOURCE_PULSE;
@@ -141,30 +144,34 @@ module mrl_tts_servo_filter
 
   // Step through the program
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      step_r <= STEP_IDLE;
-    end else if (i_cancel) begin
-      step_r <= STEP_IDLE;
-    end else if (i_start) begin
-      step_r <= STEP_GOAL;
-    end else if (step_r == STEP_COMMIT) begin
-      step_r <= STEP_IDLE;
-    end else if (step_r != STEP_IDLE) begin
-      step_r <= step_r + 1'b1;
+    if (!i_rst_n || i_cancel) begin
+      step_r <= '0;
+    end else begin
+      step_r <= {step_r[STEPS-1:1], i_start};
     end
   end
 
-  assign o_busy = step_r != STEP_IDLE;
-  assign o_done = step_r == STEP_COMMIT;
+  assign o_busy = |step_r;
+  assign o_done = step_r[STEP_COMMIT];
 
   // Select the adder operands
+  always_comb begin
+    if (step_r[STEP_STEP_TEST]) begin
+      threshold = i_step_threshold;
+    end else if (step_r[STEP_LOCK_TEST]) begin
+      threshold = i_lock_threshold;
+    end else begin
+      threshold = i_unlock_threshold;
+    end
+  end
+
   always_comb begin
     operand_a = '0;
     operand_b = '0;
     invert_b  = 1'b0;
     carry_in  = 1'b0;
-    case (step_r)
-      STEP_GOAL: begin
+    unique0 case (1'b1)
+      step_r[STEP_GOAL]: begin
         if (is_pulse) begin
           operand_a = SUM_W'(measure_r);
           operand_b = SUM_W'(second_half);
@@ -180,7 +187,7 @@ module mrl_tts_servo_filter
           operand_b = SUM_W'(i_setpoint);
         end
       end
-      STEP_DIFF: begin
+      step_r[STEP_DIFF]: begin
         if (is_pulse) begin
           operand_a = pulse_late_r ? SUM_W'(second_scaled) : '0;
           operand_b = SUM_W'(measure_r);
@@ -196,69 +203,65 @@ module mrl_tts_servo_filter
           carry_in  = 1'b1;
         end
       end
-      STEP_SLEW_TEST: begin
+      step_r[STEP_SLEW_TEST]: begin
         operand_a = SUM_W'($signed(acc_r[ERROR_W-1:0]));
         operand_b = SUM_W'({1'b0, i_setpoint_slew});
         invert_b  = !acc_r[ERROR_W-1];
       end
-      STEP_SLEW: begin
+      step_r[STEP_SLEW]: begin
         operand_a = SUM_W'(i_target);
         operand_b = SUM_W'({1'b0, i_setpoint_slew});
         invert_b  = diff_negative_r;
         carry_in  = diff_negative_r;
       end
-      STEP_ERROR: begin
+      step_r[STEP_ERROR]: begin
         operand_a = SUM_W'(target_r);
         operand_b = SUM_W'(measure_r);
         invert_b  = 1'b1;
         carry_in  = 1'b1;
       end
-      STEP_MAGNITUDE: begin
+      step_r[STEP_MAGNITUDE]: begin
         operand_b = SUM_W'(error_r);
         invert_b  = 1'b1;
         carry_in  = 1'b1;
       end
-      STEP_STEP_TEST, STEP_LOCK_TEST, STEP_UNLOCK_TEST: begin
-        case (step_r)
-          STEP_STEP_TEST: operand_a = SUM_W'({1'b0, i_step_threshold});
-          STEP_LOCK_TEST: operand_a = SUM_W'({1'b0, i_lock_threshold});
-          default:        operand_a = SUM_W'({1'b0, i_unlock_threshold});
-        endcase
+      step_r[STEP_STEP_TEST], step_r[STEP_LOCK_TEST], step_r[STEP_UNLOCK_TEST]: begin
+        operand_a = SUM_W'({1'b0, threshold});
         operand_b = SUM_W'({1'b0, goal_r});
         invert_b  = 1'b1;
         carry_in  = 1'b1;
       end
-      STEP_RANGE_TEST: begin
+      step_r[STEP_RANGE_TEST]: begin
         operand_a = SUM_W'({1'b0, goal_r});
         operand_b = SUM_W'(second_scaled);
         invert_b  = 1'b1;
         carry_in  = 1'b1;
       end
-      STEP_INTEG: begin
+      step_r[STEP_INTEG]: begin
         operand_a = SUM_W'(i_integ);
         operand_b = shifted_r;
       end
-      STEP_INTEG_LIMIT: begin
+      step_r[STEP_INTEG_LIMIT]: begin
         operand_b = SUM_W'({1'b0, i_int_limit, 16'h0});
         invert_b  = 1'b1;
         carry_in  = 1'b1;
       end
-      STEP_SUM: begin
+      step_r[STEP_SUM]: begin
         operand_a = SUM_W'(measure_r);
         operand_b = SUM_W'($signed(integ_r[INTEG_W-1:INTEG_FRAC_W]));
       end
-      STEP_OUT_LIMIT: begin
+      step_r[STEP_OUT_LIMIT]: begin
         operand_b = SUM_W'({1'b0, i_out_limit});
         invert_b  = 1'b1;
         carry_in  = 1'b1;
       end
-      STEP_AVERAGE_DIFF: begin
+      step_r[STEP_AVERAGE_DIFF]: begin
         operand_a = SUM_W'($signed({out_r, 16'h0}));
         operand_b = SUM_W'(i_average);
         invert_b  = 1'b1;
         carry_in  = 1'b1;
       end
-      STEP_AVERAGE: begin
+      step_r[STEP_AVERAGE]: begin
         operand_a = SUM_W'(i_average);
         operand_b = shifted_r;
       end
@@ -266,11 +269,13 @@ module mrl_tts_servo_filter
     endcase
   end
 
-  assign sum = operand_a + (invert_b ? ~operand_b : operand_b) + SUM_W'(carry_in);
+  // Add with the carry in below the lowest bit, so that every step uses one carry chain
+  assign sum_carry = {operand_a, 1'b1} + {invert_b ? ~operand_b : operand_b, carry_in};
+  assign sum = sum_carry[SUM_W:1];
 
   // Share one multiplier between the proportional and integral gains
-  assign mult_valid = step_r == STEP_STEP_TEST || step_r == STEP_LOCK_TEST;
-  assign mult_gain = step_r == STEP_STEP_TEST ? i_kp_mant : i_ki_mant;
+  assign mult_valid = step_r[STEP_STEP_TEST] || step_r[STEP_LOCK_TEST];
+  assign mult_gain = step_r[STEP_STEP_TEST] ? i_kp_mant : i_ki_mant;
 
   mrl_tts_servo_mult u_mult (
       .i_clk    (i_clk),
@@ -284,20 +289,16 @@ module mrl_tts_servo_filter
 
   // Shift a product or the average step
   always_comb begin
-    case (step_r)
-      STEP_UNLOCK_TEST: begin
-        shift_in = SUM_W'(product);
-        shift_amount = i_kp_shift;
-      end
-      STEP_RANGE_TEST: begin
-        shift_in = SUM_W'(product);
-        shift_amount = i_ki_shift;
-      end
-      default: begin
-        shift_in = acc_r;
-        shift_amount = GAIN_SHIFT_W'(i_average_shift);
-      end
-    endcase
+    if (step_r[STEP_UNLOCK_TEST]) begin
+      shift_in = SUM_W'(product);
+      shift_amount = i_kp_shift;
+    end else if (step_r[STEP_RANGE_TEST]) begin
+      shift_in = SUM_W'(product);
+      shift_amount = i_ki_shift;
+    end else begin
+      shift_in = acc_r;
+      shift_amount = GAIN_SHIFT_W'(i_average_shift);
+    end
   end
 
   assign shift_out = shift_in >>> shift_amount;
@@ -320,8 +321,8 @@ module mrl_tts_servo_filter
       align_r   <= i_align;
       measure_r <= i_measure;
     end
-    case (step_r)
-      STEP_GOAL: begin
+    unique0 case (1'b1)
+      step_r[STEP_GOAL]: begin
         acc_r <= sum;
         goal_r <= sum[ERROR_W-1:0];
         pulse_late_r <= !sum[SUM_W-1];
@@ -329,7 +330,7 @@ module mrl_tts_servo_filter
           error_r <= measure_r;
         end
       end
-      STEP_DIFF: begin
+      step_r[STEP_DIFF]: begin
         acc_r <= sum;
         if (is_pulse) begin
           error_r <= sum[ERROR_W-1:0];
@@ -338,11 +339,11 @@ module mrl_tts_servo_filter
           cycles_r <= sum[REG_DATA_W-1:0];
         end
       end
-      STEP_SLEW_TEST: begin
+      step_r[STEP_SLEW_TEST]: begin
         diff_negative_r <= acc_r[ERROR_W-1];
         within_r <= i_setpoint_slew == '0 || (sum[SUM_W-1] != acc_r[ERROR_W-1]);
       end
-      STEP_SLEW: begin
+      step_r[STEP_SLEW]: begin
         if (align_r) begin
           target_r <= measure_r;
         end else if (within_r) begin
@@ -351,12 +352,12 @@ module mrl_tts_servo_filter
           target_r <= sum[UNWRAP_W-1:0];
         end
       end
-      STEP_ERROR: begin
+      step_r[STEP_ERROR]: begin
         if (is_dmtd) begin
           error_r <= sum[ERROR_W-1:0];
         end
       end
-      STEP_MAGNITUDE: begin
+      step_r[STEP_MAGNITUDE]: begin
         goal_r <= error_r[ERROR_W-1] ? sum[ERROR_W-1:0] : error_r;
         if (error_r > ERROR_W'(SAT_MAX)) begin
           error_sat_r <= SAT_MAX;
@@ -366,18 +367,18 @@ module mrl_tts_servo_filter
           error_sat_r <= error_r[OUT_W-1:0];
         end
       end
-      STEP_STEP_TEST:     step_over_r <= sum[SUM_W-1];
-      STEP_LOCK_TEST:     lock_in_r <= !sum[SUM_W-1];
-      STEP_UNLOCK_TEST: begin
+      step_r[STEP_STEP_TEST]:     step_over_r <= sum[SUM_W-1];
+      step_r[STEP_LOCK_TEST]:     lock_in_r <= !sum[SUM_W-1];
+      step_r[STEP_UNLOCK_TEST]: begin
         unlock_r  <= sum[SUM_W-1];
         measure_r <= shift_out[ERROR_W-1:0];
       end
-      STEP_RANGE_TEST: begin
+      step_r[STEP_RANGE_TEST]: begin
         step_in_range_r <= sum[SUM_W-1];
         shifted_r <= shift_out;
       end
-      STEP_INTEG:         acc_r <= sum;
-      STEP_INTEG_LIMIT: begin
+      step_r[STEP_INTEG]:         acc_r <= sum;
+      step_r[STEP_INTEG_LIMIT]: begin
         if (integ_over) begin
           integ_r <= {1'b0, i_int_limit, 16'h0};
         end else if (integ_under) begin
@@ -386,8 +387,8 @@ module mrl_tts_servo_filter
           integ_r <= acc_r[INTEG_W-1:0];
         end
       end
-      STEP_SUM:           acc_r <= sum;
-      STEP_OUT_LIMIT: begin
+      step_r[STEP_SUM]:           acc_r <= sum;
+      step_r[STEP_OUT_LIMIT]: begin
         out_clamped_r <= out_over || out_under;
         if (out_over) begin
           out_r <= {1'b0, i_out_limit};
@@ -397,10 +398,10 @@ module mrl_tts_servo_filter
           out_r <= acc_r[OUT_W-1:0];
         end
       end
-      STEP_AVERAGE_DIFF:  acc_r <= sum;
-      STEP_AVERAGE_SHIFT: shifted_r <= shift_out;
-      STEP_AVERAGE:       acc_r <= sum;
-      default:            ;
+      step_r[STEP_AVERAGE_DIFF]:  acc_r <= sum;
+      step_r[STEP_AVERAGE_SHIFT]: shifted_r <= shift_out;
+      step_r[STEP_AVERAGE]:       acc_r <= sum;
+      default:                    ;
     endcase
   end
 
@@ -418,42 +419,43 @@ module mrl_tts_servo_filter
   assign o_unlock = unlock_r;
 
 `ifndef SYNTHESIS
+  // Limits seen by the clamp steps
+  logic signed [OUT_W-1:0] integ_result;
+  logic signed [OUT_W-1:0] integ_bound;
+  logic signed [OUT_W-1:0] out_bound;
+  logic        [  STEPS:1] step_next;
+
+  assign integ_result = integ_r[INTEG_W-1:INTEG_FRAC_W];
+
+  always_ff @(posedge i_clk) begin
+    integ_bound <= $signed({1'b0, i_int_limit});
+    out_bound   <= $signed({1'b0, i_out_limit});
+    step_next   <= step_r << 1;
+  end
+
   // Sequencer
+  a_one_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(step_r));
+
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
 
   a_step_advance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_busy && !o_done && !i_cancel |=> step_r == $past(
-      step_r
-  ) + 1'b1);
+      o_busy && !o_done && !i_cancel |=> step_r == step_next);
 
   a_product_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_r == STEP_UNLOCK_TEST || step_r == STEP_RANGE_TEST |-> product_valid);
+      step_r[STEP_UNLOCK_TEST] || step_r[STEP_RANGE_TEST] |-> product_valid);
 
   // Clamped results
   a_integ_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      step_r == STEP_INTEG_LIMIT
-  ) |-> $signed(
-      integ_r[INTEG_W-1:INTEG_FRAC_W]
-  ) <= $signed(
-      {1'b0, $past(i_int_limit)}
-  ) && $signed(
-      integ_r[INTEG_W-1:INTEG_FRAC_W]
-  ) >= -$signed(
-      {1'b0, $past(i_int_limit)}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r[STEP_SUM] |-> integ_result <= integ_bound && integ_result >= -integ_bound);
 
   a_out_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      step_r == STEP_OUT_LIMIT
-  ) |-> out_r <= $signed(
-      {1'b0, $past(i_out_limit)}
-  ) && out_r >= -$signed(
-      {1'b0, $past(i_out_limit)}
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_r[STEP_AVERAGE_DIFF] |-> out_r <= out_bound && out_r >= -out_bound);
 `endif
 
 endmodule

@@ -4,7 +4,8 @@ module mrl_tts_servo_mult
   import mrl_tts_pkg::*;
 #(
     parameter int GAIN_W  = GAIN_MANT_W,
-    parameter int VALUE_W = OUT_W
+    parameter int VALUE_W = OUT_W,
+    parameter int SLICE_W = 8
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -15,15 +16,15 @@ module mrl_tts_servo_mult
     output logic signed [GAIN_W+VALUE_W-1:0] o_product
 );
 
-  localparam int LOW_W = VALUE_W / 2;
-  localparam int HIGH_W = VALUE_W - LOW_W;
+  localparam int SLICES = VALUE_W / SLICE_W;
+  localparam int PART_W = GAIN_W + SLICE_W + 1;
   localparam int PRODUCT_W = GAIN_W + VALUE_W;
 
-  logic                            stage1_valid_r;
-  logic signed [   GAIN_W+LOW_W:0] low_part_r;
-  logic signed [GAIN_W+HIGH_W-1:0] high_part_r;
-  logic                            stage2_valid_r;
-  logic signed [    PRODUCT_W-1:0] product_r;
+  logic                        stage1_valid_r;
+  logic signed [   PART_W-1:0] part_r         [SLICES];
+  logic                        stage2_valid_r;
+  logic signed [PRODUCT_W-1:0] product_r;
+  logic signed [PRODUCT_W-1:0] part_sum;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -35,11 +36,24 @@ module mrl_tts_servo_mult
     end
   end
 
-  // Split the value so each stage holds half the partial products
+  // Multiply each byte of the value in the first stage. Only the top byte carries the sign.
   always_ff @(posedge i_clk) begin
-    low_part_r  <= i_gain * $signed({1'b0, i_value[LOW_W-1:0]});
-    high_part_r <= i_gain * $signed(i_value[VALUE_W-1:LOW_W]);
-    product_r   <= (PRODUCT_W'(high_part_r) <<< LOW_W) + PRODUCT_W'(low_part_r);
+    for (int slice = 0; slice < SLICES - 1; slice++) begin
+      part_r[slice] <= i_gain * $signed({1'b0, i_value[slice*SLICE_W+:SLICE_W]});
+    end
+    part_r[SLICES-1] <= i_gain * $signed(i_value[VALUE_W-1-:SLICE_W]);
+  end
+
+  // Add the shifted parts in the second
+  always_comb begin
+    part_sum = '0;
+    for (int slice = 0; slice < SLICES; slice++) begin
+      part_sum = part_sum + (PRODUCT_W'(part_r[slice]) <<< (slice * SLICE_W));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    product_r <= part_sum;
   end
 
   assign o_valid   = stage2_valid_r;
