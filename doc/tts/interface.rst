@@ -491,16 +491,16 @@ means that the local clock is behind or slow and must speed up, and a positive o
 Error
 -----
 
-=========== =================== =============================================================
-Source      Update              Error e, signed 48 bits
-=========== =================== =============================================================
-DDMTD       each result with    e = G − U_avg in 2^-16 cycle, where U_avg is the result's average
-            ``average_valid``   and G is the effective target below
-pulse       each pulse stamp    x = ns·2^16 + frac of the stamp, minus S·2^16 when x ≥ S·2^15,
-                                and e = −x, in 2^-16 ns
-firmware    each write of       e = {``SERVO_FW_ERROR_HI``, ``SERVO_FW_ERROR_LO``}, in 2^-16 ns
+=========== ===================== =============================================================
+Source      Update                Error e, signed 48 bits
+=========== ===================== =============================================================
+DDMTD       each result with      e = G − U_avg in 2^-16 cycle, where U_avg is the result's average
+            ``average_valid``     and G is the effective target below
+pulse       each pulse stamp      x = ns·2^16 + frac of the stamp, minus S·2^16 when x ≥ S·2^15,
+                                  and e = −x, in 2^-16 ns
+firmware    each write of         e = {``SERVO_FW_ERROR_HI``, ``SERVO_FW_ERROR_LO``}, in 2^-16 ns
             ``SERVO_FW_ERROR_HI``
-=========== =================== =============================================================
+=========== ===================== =============================================================
 
 In DDMTD mode the first update after a start or a resume aligns the target: K = (U_avg −
 ``SERVO_SETPOINT`` + 2^15) >> 16 whole cycles, the goal is ``SERVO_SETPOINT`` + K·2^16, and G = U_avg,
@@ -517,10 +517,10 @@ The filter uses the error saturated to 32 bits, e_s. The gains are 16-bit signed
 bits below the output unit.
 
 * P = (K_p·e_s) >> s_p
-* J' = J + (K_i·e_s) >> s_i, then limited so that |J' >> 16| ≤ ``SERVO_INT_LIMIT`` (J' is set to
+* J' = J + (K_i·e_s) >> s_i, then limited so that \|J' >> 16\| ≤ ``SERVO_INT_LIMIT`` (J' is set to
   ±``SERVO_INT_LIMIT``·2^16 when it is beyond)
 * y = P + (J' >> 16)
-* if |y| ≤ ``SERVO_OUT_LIMIT`` the output is y and J takes J', else the output is ±``SERVO_OUT_LIMIT``
+* if \|y\| ≤ ``SERVO_OUT_LIMIT`` the output is y and J takes J', else the output is ±``SERVO_OUT_LIMIT``
   and J keeps its value (anti-windup)
 
 The output is 32 bits signed. In the DCO actuator mode ``o_dco_word`` is the output saturated to 24
@@ -542,9 +542,9 @@ State        Behaviour
 IDLE         ``SERVO_CTRL.RUN`` is 0. The output is ``SERVO_PRESET``, J = ``SERVO_PRESET``·2^16 and
              the holdover average H = ``SERVO_PRESET``·2^16. Updates are ignored.
 TRACK        Updates run the filter. After L (``SERVO_COUNTS.LOCK``) consecutive updates with
-             |e| ≤ ``SERVO_LOCK_THRESHOLD`` the state is LOCKED.
+             \|e\| ≤ ``SERVO_LOCK_THRESHOLD`` the state is LOCKED.
 LOCKED       Updates run the filter, and H = H + ((y_out·2^16 − H) >> ``SERVO_COUNTS.AVERAGE``) after
-             each that runs it. An update with |e| > ``SERVO_UNLOCK_THRESHOLD`` returns to TRACK.
+             each that runs it. An update with \|e\| > ``SERVO_UNLOCK_THRESHOLD`` returns to TRACK.
 HOLDOVER     The output is H >> 16 and J is frozen. A good update is one of the selected source while
              its fault is absent and ``SERVO_CTRL.HOLD`` is 0. After R (``SERVO_COUNTS.RESUME``)
              consecutive good updates the state is TRACK with J = H, and the DDMTD target is
@@ -568,8 +568,9 @@ firmware    no error write for ``SERVO_FW_TIMEOUT`` cycles since the last one or
 A timeout fault is present in a cycle in which no event of its source arrives and the last event,
 the start or the end of the core reset is at least the timeout's number of cycles earlier. The
 events are every DDMTD result, with or without ``average_valid``, every pulse stamp and every
-accepted write of ``SERVO_FW_ERROR_HI``. An update therefore clears its own source's timeout, and it
-is good when the source has no other fault. A fault present in a cycle moves the state in the next.
+accepted write of ``SERVO_FW_ERROR_HI``, counted in the cycle after the write. An update therefore
+clears its own source's timeout, and it is good when the source has no other fault. A fault present
+in a cycle moves the state in the next.
 
 A fault of a source that is not selected is shown in ``SERVO_STATE`` and changes nothing else. Every
 state change raises ``SERVO_STATE``. Entering and leaving LOCKED raise ``LOCK_GAINED`` and
@@ -579,7 +580,7 @@ Step
 ----
 
 In the pulse and firmware modes with ``SERVO_CTRL.STEP`` set, the first update with
-|e| > ``SERVO_STEP_THRESHOLD`` steps the time of day by D = e (when |e| < S·2^16) instead of running
+\|e\| > ``SERVO_STEP_THRESHOLD`` steps the time of day by D = e (when \|e\| < S·2^16) instead of running
 the filter, and raises ``SERVO_STEP``. No further step is made until the servo is started again. An
 error too large to step sets ``SERVO_STATE.STEP_RANGE``, uses up the step and runs the filter. A start
 clears ``STEP_USED`` and ``STEP_RANGE``. Updates in HOLDOVER never step.

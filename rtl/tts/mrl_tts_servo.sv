@@ -381,9 +381,9 @@ module mrl_tts_servo
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dmtd_age_r <= '0;
-      pulse_age_r <= '0;
-      fw_age_r <= '0;
+      dmtd_age_r <= TIMEOUT_W'(1);
+      pulse_age_r <= TIMEOUT_W'(1);
+      fw_age_r <= TIMEOUT_W'(1);
       pulse_fault_r <= 1'b0;
     end else begin
       if (i_dmtd_valid || start_r) begin

@@ -60,11 +60,12 @@ Updates
 -------
 
 An update is a DDMTD result with ``average_valid`` set, a pulse stamp, or an accepted write of
-``SERVO_FW_ERROR_HI``, and only updates of the selected source count. The unit takes an update in
-the cycle of its strobe (cycle c) when the state is not IDLE, no update is in flight, no stop is
-written in that cycle and neither a fault of the selected source nor ``HOLD`` is present. It latches
-the measurement (the DDMTD average, the stamp's nanoseconds and fraction, or the firmware error
-with its low word from ``SERVO_FW_ERROR_LO``) and starts the program. The program ends with the
+``SERVO_FW_ERROR_HI``, and only updates of the selected source count. The strobe of a DDMTD result
+or a pulse stamp is its valid cycle, and the strobe of a firmware error is the cycle after its write.
+The unit takes an update in the cycle of its strobe (cycle c) when the state is not IDLE, no update
+is in flight, no stop is pending and neither a fault of the selected source nor ``HOLD`` is present.
+It latches the measurement (the DDMTD average, the stamp's nanoseconds and fraction, or the
+firmware error from ``SERVO_FW_ERROR_HI`` and ``SERVO_FW_ERROR_LO``) and starts the program. The program ends with the
 commit in cycle c + 18, and the new output is on ``o_dco_word``, ``o_rate`` and in ``SERVO_OUT`` in
 cycle c + 19. The step strobe and the interrupt events of the update come in the same cycle.
 
@@ -76,11 +77,11 @@ Update in flight        cycles c + 1 to c + 18
 Next update taken       from cycle c + 19
 ======================= ==========================================================================
 
-An update that arrives while another is in flight is dropped, and a write of ``SERVO_FW_ERROR_HI``
-in that time is refused. Updates arrive at most once in 1,024 cycles in normal operation, so
-neither happens then. An update in flight is dropped whole when ``RUN`` = 0 is written, when a fault
-of the selected source or ``HOLD`` is present in any cycle up to and including its commit cycle, or
-when the state changes for any other reason. In HOLDOVER the same events also clear the count of
+An update that arrives while another is in flight is dropped. A write of ``SERVO_FW_ERROR_HI`` is
+refused from the cycle after an accepted one until the update that it made has been committed. Updates arrive at most once in 1,024 cycles in normal operation, so
+neither happens then. An update in flight is dropped whole when a stop is made, when a fault of the
+selected source or ``HOLD`` is present in any cycle up to and including its commit cycle, or when
+the state changes for any other reason. In HOLDOVER the same events also clear the count of
 good updates.
 
 The program reads the settings in the steps below. If you change a filter setting while an update
@@ -105,11 +106,11 @@ Step  Adder                                                        Other work
       test
 4     G ± ``SERVO_SETPOINT_SLEW``                                  New G chosen (U when aligning)
 5     e = G − U                                                    DDMTD error kept
-6     −e                                                           |e| and e_s kept
-7     ``SERVO_STEP_THRESHOLD`` − |e|                               K_p·e_s issued
-8     ``SERVO_LOCK_THRESHOLD`` − |e|                               K_i·e_s issued
-9     ``SERVO_UNLOCK_THRESHOLD`` − |e|                             Proportional product >> s_p
-10    |e| − S·2^16                                                 Integral product >> s_i
+6     −e                                                           \|e\| and e_s kept
+7     ``SERVO_STEP_THRESHOLD`` − \|e\|                               K_p·e_s issued
+8     ``SERVO_LOCK_THRESHOLD`` − \|e\|                               K_i·e_s issued
+9     ``SERVO_UNLOCK_THRESHOLD`` − \|e\|                             Proportional product >> s_p
+10    \|e\| − S·2^16                                                 Integral product >> s_i
 11    J' = J + (K_i·e_s >> s_i)
 12    −``SERVO_INT_LIMIT``·2^16                                    J' limited
 13    y = P + (J' >> 16)
@@ -128,12 +129,14 @@ modulo 2^48 rule of the specification.
 
 The limits in steps 12 and 14 are each tested by two comparators that read the registered sum, one
 against the limit and one against its negative, while the adder forms the negative limit that is
-selected when the value is below it. The multiplier splits e_s into two 16-bit halves and forms one
-partial product of each in its first stage and their sum in the second. The shifter is placed after
-the product register and before the scratch registers, so no step holds a shift and an addition
-together.
+selected when the value is below it. The multiplier splits e_s into four bytes, multiplies each by
+the gain in its first stage (only the top byte is signed) and adds the four shifted parts in the
+second. The shifter is placed after the product register and before the scratch registers, so no
+step holds a shift and an addition together. The step register has one bit per step, so the
+operand selects come straight from flops, and the carry in enters the adder below its lowest bit,
+so every step uses the same carry chain.
 
-The goal register holds |e| after step 6, and the measurement register holds the proportional term
+The goal register holds \|e\| after step 6, and the measurement register holds the proportional term
 after step 9, because their uses never overlap.
 
 Commit
@@ -146,7 +149,7 @@ the committed state.
 State          Commit
 ============== ====================================================================================
 TRACK, LOCKED  In the pulse and firmware modes with ``STEP`` set and the step unused, an error over
-               the threshold makes a step when |e| < S·2^16 and sets ``STEP_RANGE`` otherwise.
+               the threshold makes a step when \|e\| < S·2^16 and sets ``STEP_RANGE`` otherwise.
                Without a step the output, J (unless the output was limited) and, in LOCKED, H are
                loaded. The lock count advances or clears, and the state moves to LOCKED or TRACK.
 HOLDOVER       The good count advances, or the state returns to TRACK with J = H and the target
@@ -158,17 +161,24 @@ every state    ``SERVO_ERROR`` takes e_s, ``SERVO_UPDATES`` counts, and a DDMTD 
 States
 ------
 
-The next state is chosen in this order: a write of ``RUN`` = 0 enters IDLE, a write of ``RUN`` = 1
-in IDLE enters TRACK, a fault of the selected source or ``HOLD`` moves TRACK or LOCKED to HOLDOVER,
-and only then does a commit move the state. A fault or ``HOLD`` present in cycle d therefore shows as
-HOLDOVER in cycle d + 1, and a write of ``HOLD`` in cycle d shows in cycle d + 2.
+The write data of an access comes straight from the APB, so it reaches only the registers, the
+refusal and the answer. The unit acts on a write of ``SERVO_CTRL``, ``SERVO_PRESET`` or
+``SERVO_FW_ERROR_HI`` in the cycle after it. A write of ``RUN`` = 1 while ``RUN`` is 0 makes the start
+in that cycle, and a write of ``RUN`` = 0 the stop, so a write in cycle w changes the state in cycle
+w + 2.
 
-In IDLE the output register, J and H are loaded from ``SERVO_PRESET`` in every cycle, and a write of
-``SERVO_PRESET`` takes effect in the next cycle. On the entry into HOLDOVER the output is loaded with
+The next state is chosen in this order: a stop enters IDLE, a start enters TRACK, a fault of the
+selected source or ``HOLD`` moves TRACK or LOCKED to HOLDOVER, and only then does a commit move the
+state. A fault or ``HOLD`` present in cycle d therefore shows as HOLDOVER in cycle d + 1, and a write
+of ``HOLD`` in cycle w shows in cycle w + 2.
+
+In IDLE the output register, J and H are loaded from ``SERVO_PRESET`` in every cycle, so a write of
+``SERVO_PRESET`` in cycle w shows on the output in cycle w + 2, as does a load of ``o_dco_word``
+after a write of ``SERVO_CTRL``. On the entry into HOLDOVER the output is loaded with
 H >> 16. The resume keeps the output, which equals J >> 16 after J = H.
 
-Each timeout is a 32-bit count of the cycles since its source's last event, the start or the end of
-reset, saturating at 2^32 − 1. The count is 1 in the cycle after an event. A timeout fault is the
+Each timeout is a 32-bit count of the cycles since its source's last event (the strobe of a
+firmware error), the start or the end of reset, saturating at 2^32 − 1. The count is 1 in the cycle after an event and in the first cycle after reset. A timeout fault is the
 count at or above the timeout register in a cycle without an event, so a timeout of T cycles raises
 its fault in cycle c0 + T after an event in cycle c0. ``PULSE_MISSING`` is raised when the pulse
 fault rises, which happens once per gap. The faults of all three sources are computed in every
@@ -189,10 +199,10 @@ Register                  Refused write
 unmapped, 0x35C to 0x3FC  every access, read or write
 ``SERVO_STATE`` and the   every write
 results from 0x348
-``SERVO_CTRL``            ``SOURCE`` = 3, or a change of ``SOURCE`` or ``ACTUATOR`` when the state
-                          is not IDLE, whatever the value of ``RUN``
+``SERVO_CTRL``            ``SOURCE`` = 3, or a change of ``SOURCE`` or ``ACTUATOR`` when ``RUN`` is 1
+                          or the state is not IDLE, whatever the written value of ``RUN``
 ``SERVO_COUNTS``          ``LOCK`` or ``RESUME`` of 0
-``SERVO_FW_ERROR_HI``     ``SOURCE`` is not firmware, or an update is in flight
+``SERVO_FW_ERROR_HI``     ``SOURCE`` is not firmware, or an update is in flight or about to start
 ========================= =========================================================================
 
 Assertions
@@ -202,6 +212,7 @@ Assertions
 Assertion                        Checks
 ================================ ====================================================================
 ``a_start_idle``                 an update starts only when none is in flight
+``a_one_step``                   at most one step bit is set
 ``a_step_advance``               the program advances one step a cycle until its commit or a drop
 ``a_product_in_time``            each product arrives in the step that shifts it
 ``a_integ_limit``                J' after its limit step is within ``SERVO_INT_LIMIT``
@@ -209,7 +220,8 @@ Assertion                        Checks
 ``a_latency`` (multiplier)       a product arrives two cycles after its operands
 ``a_refused_changes_nothing``    a refused write leaves the control and counts unchanged
 ``a_mode_through_idle``          source and actuator are stable outside IDLE
-``a_run_matches_state``          ``RUN`` reads 1 exactly when the state is not IDLE
+``a_run_matches_state``          ``RUN`` reads 1 exactly when the state is not IDLE, except in the
+                                 cycle of a start or a stop
 ``a_idle_leads_to_track``        IDLE is left only for TRACK
 ``a_lock_from_track``            LOCKED is entered only from TRACK by a commit
 ``a_resume_from_commit``         HOLDOVER returns to TRACK only by a commit of the R-th good update
@@ -224,7 +236,8 @@ Testbench
 ---------
 
 The unit bench in ``dv/tts_servo`` drives the servo's own ports: DDMTD results, pulse stamps and
-register accesses, including the firmware error writes. ``make test-tts_servo`` runs its tests,
+register accesses, including the firmware error writes. It drives the register port as the APB slave
+does, with a setup cycle after every access. ``make test-tts_servo`` runs its tests,
 each in its own simulation, and prints one result line per test. A fixed-point model, written from
 the specification and the timing above, predicts the register answer in every cycle and every
 output after every cycle, and the bench compares them in every test. A plant closes the loop: an
@@ -237,7 +250,7 @@ update. The tolerance is computed by the test before it runs the loop, from the 
 the real loop: twice the sum of the error's response to a unit measurement step (rounding of the
 measurement and of the first alignment), plus twice the response to a unit output error (the
 rounding of P and of J >> 16), plus 2^-16 of the response to a unit integrator error. The settling
-point (the first update after which |e| stays within 2% of the step) must lie between those of the
+point (the first update after which \|e\| stays within 2% of the step) must lie between those of the
 real loop with the band widened and narrowed by the tolerance.
 
 =================== ================================================================================
@@ -254,11 +267,12 @@ response_dmtd       pull-in from 2 ppm and a setpoint step of 2^14 slewed at 1,0
                     against the real loop (DCO actuator, 1,030 cycles between updates)
 response_rate       a firmware loop on the rate actuator from 20 ns and 1 ppm, and a 10 ns time step,
                     against the real loop
-latency             output 19 cycles after the strobe for each source, drops and refusals in flight
+latency             output 19 cycles after the strobe for each source, drops in flight, and refused
+                    firmware writes up to the end of the update
 clamps              output and integrator limits, anti-windup, DCO word and error saturation
 step                the one-time step, its threshold, ``STEP_RANGE``, a start that clears them, no step
                     in HOLDOVER or in the DDMTD mode
-lock                declare after L in a row with |e| = threshold, hold between the thresholds, lose
+lock                declare after L in a row with \|e\| = threshold, hold between the thresholds, lose
                     above the unlock threshold, H after each update in LOCKED
 holdover            entry on each fault of the selected source (lost, mismatch, DDMTD timeout, pulse
                     timeout, firmware timeout, ``HOLD``) in its exact cycle, the held output, a broken
