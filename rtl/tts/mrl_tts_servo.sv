@@ -378,7 +378,6 @@ module mrl_tts_servo
   end
 
   // Count the cycles since each source's last event or the start
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dmtd_age_r <= TIMEOUT_W'(1);

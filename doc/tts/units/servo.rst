@@ -22,7 +22,7 @@ File                          Contents
 ``mrl_tts_servo.sv``          Register region, timeouts and faults, update acceptance, states,
                               lock and resume counts, committed loop state, actuator and interrupt
                               registers
-``mrl_tts_servo_filter.sv``   Step counter, adder and its operand select, shifter, clamp
+``mrl_tts_servo_filter.sv``   Step register, adder and its operand select, shifter, clamp
                               comparators and scratch registers of one update
 ``mrl_tts_servo_mult.sv``     Two-stage 16 × 32 signed multiplier
 ============================= ===================================================================
@@ -61,13 +61,14 @@ Updates
 
 An update is a DDMTD result with ``average_valid`` set, a pulse stamp, or an accepted write of
 ``SERVO_FW_ERROR_HI``, and only updates of the selected source count. The strobe of a DDMTD result
-or a pulse stamp is its valid cycle, and the strobe of a firmware error is the cycle after its write.
-The unit takes an update in the cycle of its strobe (cycle c) when the state is not IDLE, no update
-is in flight, no stop is pending and neither a fault of the selected source nor ``HOLD`` is present.
-It latches the measurement (the DDMTD average, the stamp's nanoseconds and fraction, or the
-firmware error from ``SERVO_FW_ERROR_HI`` and ``SERVO_FW_ERROR_LO``) and starts the program. The program ends with the
-commit in cycle c + 18, and the new output is on ``o_dco_word``, ``o_rate`` and in ``SERVO_OUT`` in
-cycle c + 19. The step strobe and the interrupt events of the update come in the same cycle.
+or a pulse stamp is its valid cycle, and the strobe of a firmware error is the cycle after its
+write. The unit takes an update in the cycle of its strobe (cycle c) when the state is not IDLE, no
+update is in flight, no stop is pending and neither a fault of the selected source nor ``HOLD`` is
+present. It latches the measurement (the DDMTD average, the stamp's nanoseconds and fraction, or the
+firmware error from ``SERVO_FW_ERROR_HI`` and ``SERVO_FW_ERROR_LO``) and starts the program. The
+program ends with the commit in cycle c + 18, and the new output is on ``o_dco_word``, ``o_rate``
+and in ``SERVO_OUT`` in cycle c + 19. The step strobe and the interrupt events of the update come in
+the same cycle.
 
 ======================= ==========================================================================
 Item                    Value
@@ -78,11 +79,11 @@ Next update taken       from cycle c + 19
 ======================= ==========================================================================
 
 An update that arrives while another is in flight is dropped. A write of ``SERVO_FW_ERROR_HI`` is
-refused from the cycle after an accepted one until the update that it made has been committed. Updates arrive at most once in 1,024 cycles in normal operation, so
-neither happens then. An update in flight is dropped whole when a stop is made, when a fault of the
-selected source or ``HOLD`` is present in any cycle up to and including its commit cycle, or when
-the state changes for any other reason. In HOLDOVER the same events also clear the count of
-good updates.
+refused from the cycle after an accepted one until the update that it made has been committed.
+Updates arrive at most once in 1,024 cycles in normal operation, so neither happens then. An update
+in flight is dropped whole when a stop is made, when a fault of the selected source or ``HOLD`` is
+present in any cycle up to and including its commit cycle, or when the state changes for any other
+reason. In HOLDOVER the same events also clear the count of good updates.
 
 The program reads the settings in the steps below. If you change a filter setting while an update
 is in flight, that update sees the old value in the steps before the change and the new one after
@@ -91,9 +92,9 @@ it, so change the settings between updates.
 Program
 -------
 
-Cycle c + n runs step n. The DDMTD steps form the slewed target. For a pulse the error is ready after
-step 2 and for firmware after step 1, and the remaining error steps wait, so every source takes the
-same 18 steps.
+Cycle c + n runs step n. The DDMTD steps form the slewed target. For a pulse the error is ready
+after step 2 and for firmware after step 1, and the remaining error steps wait, so every source
+takes the same 18 steps.
 
 ===== ============================================================ ===================================
 Step  Adder                                                        Other work
@@ -122,10 +123,10 @@ Step  Adder                                                        Other work
 ===== ============================================================ ===================================
 
 The adder is 50 bits wide, which holds every sum of the program exactly before it is limited or
-wrapped. A subtraction adds the inverted operand with a carry in. Each test reads only the sign of
-a sum, so no test needs a zero detector (the slew test, for example, adds the inverted slew without
-the carry, which gives goal − G − slew − 1 and tests goal − G ≤ slew). The goal, G and e keep the low 48 bits of their sums, which is the
-modulo 2^48 rule of the specification.
+wrapped. A subtraction adds the inverted operand with a carry in. Each test reads only the sign of a
+sum, so no test needs a zero detector (the slew test, for example, adds the inverted slew without
+the carry, which gives goal − G − slew − 1 and tests goal − G ≤ slew). The goal, G and e keep the
+low 48 bits of their sums, which is the modulo 2^48 rule of the specification.
 
 The limits in steps 12 and 14 are each tested by two comparators that read the registered sum, one
 against the limit and one against its negative, while the adder forms the negative limit that is
@@ -163,26 +164,27 @@ States
 
 The write data of an access comes straight from the APB, so it reaches only the registers, the
 refusal and the answer. The unit acts on a write of ``SERVO_CTRL``, ``SERVO_PRESET`` or
-``SERVO_FW_ERROR_HI`` in the cycle after it. A write of ``RUN`` = 1 while ``RUN`` is 0 makes the start
-in that cycle, and a write of ``RUN`` = 0 the stop, so a write in cycle w changes the state in cycle
-w + 2.
+``SERVO_FW_ERROR_HI`` in the cycle after it. A write of ``RUN`` = 1 while ``RUN`` is 0 makes the
+start in that cycle, and a write of ``RUN`` = 0 the stop, so a write in cycle w changes the state in
+cycle w + 2.
 
 The next state is chosen in this order: a stop enters IDLE, a start enters TRACK, a fault of the
 selected source or ``HOLD`` moves TRACK or LOCKED to HOLDOVER, and only then does a commit move the
-state. A fault or ``HOLD`` present in cycle d therefore shows as HOLDOVER in cycle d + 1, and a write
-of ``HOLD`` in cycle w shows in cycle w + 2.
+state. A fault or ``HOLD`` present in cycle d therefore shows as HOLDOVER in cycle d + 1, and a
+write of ``HOLD`` in cycle w shows in cycle w + 2.
 
 In IDLE the output register, J and H are loaded from ``SERVO_PRESET`` in every cycle, so a write of
 ``SERVO_PRESET`` in cycle w shows on the output in cycle w + 2, as does a load of ``o_dco_word``
 after a write of ``SERVO_CTRL``. On the entry into HOLDOVER the output is loaded with
 H >> 16. The resume keeps the output, which equals J >> 16 after J = H.
 
-Each timeout is a 32-bit count of the cycles since its source's last event (the strobe of a
-firmware error), the start or the end of reset, saturating at 2^32 − 1. The count is 1 in the cycle after an event and in the first cycle after reset. A timeout fault is the
-count at or above the timeout register in a cycle without an event, so a timeout of T cycles raises
-its fault in cycle c0 + T after an event in cycle c0. ``PULSE_MISSING`` is raised when the pulse
-fault rises, which happens once per gap. The faults of all three sources are computed in every
-state and shown in ``SERVO_STATE``, and only the selected one reaches the state machine.
+Each timeout is a 32-bit count of the cycles since its source's last event (the strobe of a firmware
+error), the start or the end of reset, saturating at 2^32 − 1. The count is 1 in the cycle after an
+event and in the first cycle after reset. A timeout fault is the count at or above the timeout
+register in a cycle without an event, so a timeout of T cycles raises its fault in cycle c0 + T
+after an event in cycle c0. ``PULSE_MISSING`` is raised when the pulse fault rises, which happens
+once per gap. The faults of all three sources are computed in every state and shown in
+``SERVO_STATE``, and only the selected one reaches the state machine.
 
 The interrupt events, ``o_step_valid`` and ``o_dco_valid`` are registered, so each is high in the
 first cycle of the state or output that it reports, and ``INT_STATUS`` is set in the cycle after.
