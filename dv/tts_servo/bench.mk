@@ -11,7 +11,9 @@ TTS_SERVO_BENCH := dv/tts_servo/servo_if.sv dv/tts_servo/servo_bench_pkg.sv dv/t
 
 .PHONY: test-tts_servo build-tts_servo
 
-build-tts_servo:
+build-tts_servo: $(TTS_SERVO_BUILD)/obj/Vservo_tb
+
+$(TTS_SERVO_BUILD)/obj/Vservo_tb: $(TTS_SERVO_RTL) $(TTS_SERVO_BENCH) $(wildcard dv/tts_servo/*.svh) dv/tts_servo/bench.mk
 	@mkdir -p $(TTS_SERVO_BUILD)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) --top-module servo_tb -Mdir $(TTS_SERVO_BUILD)/obj \
 	  -Idv/tts_servo $(TTS_SERVO_RTL) $(TTS_SERVO_BENCH) >$(TTS_SERVO_BUILD)/build.log 2>&1 \
