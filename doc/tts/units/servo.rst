@@ -286,7 +286,8 @@ timeouts            exact fault cycles, ``PULSE_MISSING`` once per gap, a pulse 
 reset_mid_update    a core reset in every cycle of an update, and an access in the first cycle after
 error_forms         the half-second fold of pulses, the firmware sign, alignment rounding, the 2^48
                     wrap of the target and the setpoint slew
-cancel              hold, stop and a one-cycle fault in every step of an update in flight
+cancel              a one-cycle fault in every step of an update in flight, and hold and stop in
+                    every step from the second, the first that a register write can reach
 =================== ================================================================================
 
 In the exact tests updates come 19 to 400 cycles apart, with one in 33 closer than that, so that
