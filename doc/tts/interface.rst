@@ -161,7 +161,8 @@ Offset Name           Access Reset        Description
 ====== ============== ====== ============ ======================================================
 
 An interrupt source sets its ``INT_STATUS`` bit in the cycle after its event. A set and a clear of
-the same bit in one cycle leave it set. ``o_irq`` is high while ``INT_PENDING`` is not zero.
+the same bit in one cycle leave it set. ``o_irq`` is high while ``INT_PENDING`` is not zero. The C
+header names each bit ``MRL_TTS_INT_<SOURCE>_MASK`` and ``_SHIFT``, which serve all three registers.
 
 === ================= ===================================================================
 Bit Source            Event
@@ -200,8 +201,8 @@ cycle, so a register write that completes in cycle ``c`` first changes A(c+2):
   (signed), Rs = the servo output when the servo runs with the rate actuator, else 0, and s(c) is
   the slew amount of cycle ``c`` below, all held in cycle ``c``.
 
-A is never negative (the refusals of ``TOD_INCR_NS`` and ``TOD_SLEW_RATE`` ensure it). Its sum is
-taken in 38 bits.
+The sum is taken in 38 bits. A negative sum, which only R and Rs near their negative limits can make,
+gives A(c+1) = 0, so time never runs backward.
 
 Set, step and slew
 ------------------
@@ -216,6 +217,10 @@ completes in cycle ``c`` acts on T(c+2):
   48-bit two's complement number, plus nanoseconds and fraction as non-negative parts. The
   nanoseconds are normalized into [0, S) with a carry or borrow of one second.
 
+The normalization of a step relies on T(c+1).ns < S. That holds at all times unless ``TOD_SECOND``
+is written below T.ns, after which the nanoseconds carry once per cycle by the rule above until they
+are below S.
+
 A step from the servo carries a signed offset D in 2^-16 ns with |D| < S·2^16. If the servo strobes
 a step in cycle ``c``, T(c+2) = T(c+1) + A(c+1) + D, normalized the same way. A commit and a servo
 step that meet on one cycle are both applied, the servo step first.
@@ -225,8 +230,11 @@ A slew is written as a signed 48-bit offset in 2^-16 ns (``TOD_SLEW_LO``, ``TOD_
 ``TOD_SLEW_COMMIT.START``. A start that completes in cycle ``c`` sets the remaining offset Q to the
 offset times 2^16 in cycle ``c + 1``. In every cycle ``d`` with Q ≠ 0 the slew amount is
 s(d) = sign(Q)·min(|Q|, rate) and Q(d+1) = Q(d) − s(d). In other cycles s(d) = 0. When Q reaches 0
-the slew is done, ``TOD_STATUS.SLEW_BUSY`` falls and ``SLEW_DONE`` is raised. ``CANCEL`` sets Q to 0
-and raises nothing. Time never runs backward during a slew.
+the slew is done, ``TOD_STATUS.SLEW_BUSY`` falls and ``SLEW_DONE`` is raised. The event is the cycle
+that adds the last amount, so the ``INT_STATUS`` bit is set in the first cycle in which
+``SLEW_BUSY`` reads 0. A start with offset 0 leaves Q at 0 and raises ``SLEW_DONE`` from the start
+cycle. ``CANCEL`` sets Q to 0 and raises nothing. "A slew runs" means Q ≠ 0. Time never runs
+backward during a slew.
 
 PPS output
 ----------
@@ -239,7 +247,9 @@ a set, step, slew or an enable change does in the meantime. These rules cover th
 * A set or a step never makes an edge, even when it moves T across a second boundary. The next edge
   comes at the next carry.
 * A carry in the commit cycle of a step (T(c+2) in the formula above) makes no edge.
-* A carry while ``o_pps`` is still high makes no edge, and ``PPS_SKIPPED`` counts it.
+* A carry while ``o_pps`` is still high makes no edge. ``PPS_SKIPPED`` counts it when ``ENABLE`` was
+  1 and the carry is not in the commit cycle of a set or step, that is when it would otherwise
+  have made an edge.
 * A slew changes A, so a carry that a slew advances or delays makes its edge as usual.
 
 The residual of an edge in cycle ``c`` is how far past the boundary T(c) is: bits 3:0 of T(c).ns and
