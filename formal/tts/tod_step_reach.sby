@@ -1,0 +1,16 @@
+[options]
+mode cover
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -U SYNTHESIS --top mrl_tts_tod_env mrl_tts_pkg.sv mrl_tts_tod_count.sv mrl_tts_tod.sv mrl_tts_tod_env.sv
+prep -top mrl_tts_tod_env
+
+[files]
+rtl/tts/mrl_tts_pkg.sv
+rtl/tts/mrl_tts_tod_count.sv
+rtl/tts/mrl_tts_tod.sv
+formal/tts/mrl_tts_tod_env.sv
