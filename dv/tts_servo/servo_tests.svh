@@ -696,11 +696,15 @@ class ServoTests extends ServoBench;
     settle();
     check(steps_seen == 3 && last_step_offset == -(3000 << 16), "pulse step");
     stop(SRC_PULSE);
-    start(SRC_PULSE, 0, CTRL_STEP | CTRL_HOLD);
-    run_cycles(3);
+    // A good update in holdover, after a pulse timeout, with two more needed to resume
+    write_setting(SERVO_COUNTS, 32'h0008_0308);
+    write_reg(SERVO_PULSE_TIMEOUT, 100);
+    start(SRC_PULSE, 0, CTRL_STEP);
+    run_cycles(200);
+    check(model.state == ST_HOLDOVER, "no holdover after the pulse timeout");
     pulse_stamp(3000 << 16);
     settle();
-    check(steps_seen == 3, "step in holdover");
+    check(steps_seen == 3 && model.state == ST_HOLDOVER, "step in holdover");
     stop(SRC_PULSE);
     start(SRC_DMTD, 0, CTRL_STEP);
     write_setting(SERVO_STEP_THRESHOLD, 0);
