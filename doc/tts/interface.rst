@@ -88,8 +88,8 @@ helper     The DDMTD samplers, deglitchers, counters and averages restart. The c
            (``DMTD_STATUS.LOST_REF`` and ``LOST_LOCAL``) while the reset lasts and until both beats
            have edges again, and no result is sent. A result in flight is dropped whole or delivered
            whole, never twice.
-reference  Receive marks are ignored while the reset is asserted and for 8 reference cycles after it
-           ends. The reset itself never makes a receive stamp.
+reference  Receive marks are ignored while the reset is asserted and for 10 reference cycles after it
+           ends. The reset itself never makes a receive stamp, and a mark before it is stamped.
 ========== ==========================================================================================
 
 After the core reset ends, the first APB access, the first mark and the first DDMTD result are
@@ -161,7 +161,8 @@ Offset Name           Access Reset        Description
 ====== ============== ====== ============ ======================================================
 
 An interrupt source sets its ``INT_STATUS`` bit in the cycle after its event. A set and a clear of
-the same bit in one cycle leave it set. ``o_irq`` is high while ``INT_PENDING`` is not zero.
+the same bit in one cycle leave it set. ``o_irq`` is high while ``INT_PENDING`` is not zero. The C
+header names each bit ``MRL_TTS_INT_<SOURCE>_MASK`` and ``_SHIFT``, which serve all three registers.
 
 === ================= ===================================================================
 Bit Source            Event
@@ -200,8 +201,8 @@ cycle, so a register write that completes in cycle ``c`` first changes A(c+2):
   (signed), Rs = the servo output when the servo runs with the rate actuator, else 0, and s(c) is
   the slew amount of cycle ``c`` below, all held in cycle ``c``.
 
-A is never negative (the refusals of ``TOD_INCR_NS`` and ``TOD_SLEW_RATE`` ensure it). Its sum is
-taken in 38 bits.
+The sum is taken in 38 bits. A negative sum, which only R and Rs near their negative limits can make,
+gives A(c+1) = 0, so time never runs backward.
 
 Set, step and slew
 ------------------
@@ -216,7 +217,11 @@ completes in cycle ``c`` acts on T(c+2):
   48-bit two's complement number, plus nanoseconds and fraction as non-negative parts. The
   nanoseconds are normalized into [0, S) with a carry or borrow of one second.
 
-A step from the servo carries a signed offset D in 2^-16 ns with |D| < S·2^16. If the servo strobes
+The normalization of a step relies on T(c+1).ns < S. That holds at all times unless ``TOD_SECOND``
+is written below T.ns, after which the nanoseconds carry once per cycle by the rule above until they
+are below S.
+
+A step from the servo carries a signed offset D in 2^-16 ns with ``|D|`` < S·2^16. If the servo strobes
 a step in cycle ``c``, T(c+2) = T(c+1) + A(c+1) + D, normalized the same way. A commit and a servo
 step that meet on one cycle are both applied, the servo step first.
 
@@ -224,9 +229,12 @@ A slew is written as a signed 48-bit offset in 2^-16 ns (``TOD_SLEW_LO``, ``TOD_
 (``TOD_SLEW_RATE``, the largest amount added per cycle, in 2^-32 ns), and started by a write of
 ``TOD_SLEW_COMMIT.START``. A start that completes in cycle ``c`` sets the remaining offset Q to the
 offset times 2^16 in cycle ``c + 1``. In every cycle ``d`` with Q ≠ 0 the slew amount is
-s(d) = sign(Q)·min(|Q|, rate) and Q(d+1) = Q(d) − s(d). In other cycles s(d) = 0. When Q reaches 0
-the slew is done, ``TOD_STATUS.SLEW_BUSY`` falls and ``SLEW_DONE`` is raised. ``CANCEL`` sets Q to 0
-and raises nothing. Time never runs backward during a slew.
+s(d) = sign(Q)·min(``|Q|``, rate) and Q(d+1) = Q(d) − s(d). In other cycles s(d) = 0. When Q reaches 0
+the slew is done, ``TOD_STATUS.SLEW_BUSY`` falls and ``SLEW_DONE`` is raised. The event is the cycle
+that adds the last amount, so the ``INT_STATUS`` bit is set in the first cycle in which
+``SLEW_BUSY`` reads 0. A start with offset 0 leaves Q at 0 and raises ``SLEW_DONE`` from the start
+cycle. ``CANCEL`` sets Q to 0 and raises nothing. "A slew runs" means Q ≠ 0. Time never runs
+backward during a slew.
 
 PPS output
 ----------
@@ -239,7 +247,9 @@ a set, step, slew or an enable change does in the meantime. These rules cover th
 * A set or a step never makes an edge, even when it moves T across a second boundary. The next edge
   comes at the next carry.
 * A carry in the commit cycle of a step (T(c+2) in the formula above) makes no edge.
-* A carry while ``o_pps`` is still high makes no edge, and ``PPS_SKIPPED`` counts it.
+* A carry while ``o_pps`` is still high makes no edge. ``PPS_SKIPPED`` counts it when ``ENABLE`` was
+  1 and the carry is not in the commit cycle of a set or step, that is when it would otherwise
+  have made an edge.
 * A slew changes A, so a carry that a slew advances or delays makes its edge as usual.
 
 The residual of an edge in cycle ``c`` is how far past the boundary T(c) is: bits 3:0 of T(c).ns and
@@ -297,9 +307,18 @@ DDMTD phase detector
 
 The DDMTD is configured in the core domain by ``DMTD_CTRL``. Its fields must not change while it is
 enabled, so a write that changes ``K``, ``M`` or ``GLITCH`` while ``ENABLE`` is 1 (before or after
-the write) is refused, as is ``K`` outside 10 to 16, ``M`` above 8 or ``GLITCH`` of 0. The helper
-domain takes the enable through a synchronizer and the fields, which are stable by then, directly.
-While disabled, the helper domain holds its counters and sends nothing.
+the write) is refused, as is ``K`` outside 10 to 16, ``M`` above 8 or ``GLITCH`` of 0.
+
+Each enable starts a new run, which the core and the helper domain agree on through a four-phase
+handshake of two synchronized levels. The core requests a run while ``ENABLE`` is 1, but raises the
+request only after it has seen the helper domain stopped. The helper domain copies ``K``, ``M`` and
+``GLITCH`` into its own registers while it is stopped, and it starts running when it sees the request
+and no result is open in the crossing. It stops as soon as it sees the request low. The run has
+started, for the core, when the core sees the helper domain running while its request is up and
+``ENABLE`` is 1. While stopped, the helper domain holds its counters and sends nothing, and the core
+takes no result until the run has started, so a result in flight when ``ENABLE`` falls (by a write or
+by the core reset) is dropped whole, even when ``ENABLE`` rises again before the helper domain has
+seen it fall. In that case the new run starts once the helper domain has stopped.
 
 Sampling and edges
 ------------------
@@ -308,8 +327,9 @@ Each of ``i_clk`` and ``i_clk_ref`` passes two synchronizing flops on the helper
 the local beat and the reference beat. A free-running 24-bit helper count h increments every helper
 cycle while enabled. A deglitcher on each beat declares a rising edge when the beat has been sampled
 high in G = ``GLITCH`` consecutive helper cycles after it was last declared low, and declares it low
-after G consecutive low samples. The edge's tag is h of the first of the G high samples. The same
-deglitcher on both beats makes its delay common, so it cancels in the difference.
+after G consecutive low samples. It starts declared high at enable, so a beat that is high then makes
+no edge. The edge's tag is h of the first of the G high samples. The same deglitcher on both beats
+makes its delay common, so it cancels in the difference.
 
 Phase
 -----
@@ -324,28 +344,36 @@ positive phase means that the reference edge comes after the local edge, by φ_h
 clock period. Phases leave the unit in 2^-16 cycle, φ = φ_h·2^(16−k).
 
 The phase is also unwrapped beat by beat. The change Δ_n = ((φ_h,n − φ_h,n−1 + N/2) mod N) − N/2 is
-added to a 48-bit running phase U, U_n = U_n−1 + Δ_n, which starts at U = φ_h with Δ = 0 on the first
-result after the DDMTD is enabled or recovers from a lost beat. Averaging and the servo see U, so
-they never see the wrap. The pull-in range is about 1/(4N) of the clock frequency (240 ppm at
-N = 2^10, 15 ppm at N = 2^14), where Δ stays within ±N/4.
+added, scaled to 2^-16 cycle, to a 48-bit running phase U in 2^-16 cycle, U_n = U_n−1 + Δ_n·2^(16−k)
+(modulo 2^48), which starts at U = φ with Δ = 0 on the first result after the DDMTD is enabled or
+recovers from a lost beat. Averaging and the servo see U, so they never see the wrap. The pull-in
+range is about 1/(4N) of the clock frequency (240 ppm at N = 2^10, 15 ppm at N = 2^14), where Δ
+stays within ±N/4.
 
-The average over M = 2^m results is the sum of M consecutive values of U shifted right by m
-(arithmetic), in 2^-16 cycle after the same scaling. Averaging windows are counted from the first
-result after enable or recovery, so every window holds M results of one unbroken run.
+The average over M = 2^m results is the 56-bit sum of M consecutive values of U shifted right by m
+(arithmetic) and cut to 48 bits, in 2^-16 cycle. Averaging windows are counted from the first result
+after enable or recovery, so every window holds M results of one unbroken run.
 
 Beat periods and faults
 -----------------------
 
 The unit measures both beats' periods, the difference of successive tags of each beat, saturated to
-18 bits. The reference beat's period is N exactly when the helper clock is right, so a reference
-period more than N/16 away from N sets the helper-ratio mismatch flag, and a period within N/16
-clears it. The local beat's period is N/(1 + ε(N+1)) for a local frequency offset ε, so it is only
-checked against the pull-in range: outside N − N/4 to N + N/2 it sets ``LOCAL_RANGE``, which is
-status only.
+18 bits. A period is measured only between two edges of a beat with no loss between them, and it
+reads 0 until then (after enable, and from a loss of that beat). The reference beat's period is N
+exactly when the helper clock is right, so a measured reference period more than N/16 away from N
+sets the helper-ratio mismatch flag, and a period within N/16 clears it. The local beat's period is
+N/(1 + ε(N+1)) for a local frequency offset ε, so it is only checked against the pull-in range:
+outside N − N/4 to N + N/2 it sets ``LOCAL_RANGE``, which is status only, and within it clears it.
+Both flags read 0 from the cycle in which ``ENABLE`` is 0 until the next run has started.
 
 A beat with no rising edge for 2N helper cycles (since its last edge, or since enable) is lost. While
-either beat is lost no result is sent and the lost flag is high. The flag falls when both beats have
-had an edge again. Each rise of the flag counts in ``DMTD_LOST_COUNT`` and raises ``REF_LOST``.
+either beat is lost no result is sent and the lost flag is high. The first rising edge of a beat after
+it was lost is ignored, because a clock that stopped low and starts again makes a rising step
+anywhere in the beat. The flag falls when both beats have had a counted edge again, so a stopped
+clock is back within two beats of its restart. The lost flag reads 1 from the cycle in which
+``ENABLE`` is 0 until the next run has started. Each rise of the flag while ``ENABLE`` is 1 counts in
+``DMTD_LOST_COUNT`` and raises ``REF_LOST``, so a loss or a helper reset during a run counts, and a
+disable, a core reset or the start of a run does not.
 
 Results
 -------
@@ -360,16 +388,22 @@ seq            8     result number, wraps, counted from 0 after the helper reset
 phase          16    φ, signed, 2^-16 cycle
 delta          18    Δ_n·2^(16−k), signed, 2^-16 cycle
 average_valid  1     this result closes an averaging window
-average        48    the window's average of U, signed, 2^-16 cycle
+average        48    the average of U of the latest window that closed, signed, 2^-16 cycle (0
+                     after the helper reset until a window closes)
 ref_period     18    reference beat period in helper cycles
 local_period   18    local beat period in helper cycles
 mismatch       1     helper-ratio mismatch flag after this edge
 local_range    1     local period out of range
 ============== ===== ==========================================================================
 
+A result that is formed while the previous one still waits for the handshake replaces it, and its
+``seq`` shows the gap. This happens only when reference edges come faster than the handshake, which
+a beat with glitches that G does not cover can cause.
+
 Results arrive at the beat rate f/(N+1), one every N + 1 cycles at most. The handshake takes a few
 cycles of each clock, so results never queue. The lost and mismatch flags also reach the core as
-levels through two-flop synchronizers, so the core sees them when no result arrives.
+levels through two-flop synchronizers, so the core sees them when no result arrives. The core shows
+them only while the run has started.
 
 DDMTD registers
 ---------------
@@ -377,7 +411,7 @@ DDMTD registers
 ====== ================== ====== ============ ======================================================
 Offset Name               Access Reset        Description
 ====== ================== ====== ============ ======================================================
-0x400  DMTD_CTRL          RW     0x0004_00A0  Bit 0 ``ENABLE``, bits 7:4 ``K`` (N = 2^K), bits 11:8
+0x400  DMTD_CTRL          RW     0x0004_00A0  Bit 0 ``ENABLE``, bits 8:4 ``K`` (N = 2^K), bits 15:12
                                               ``M`` (average over 2^M results), bits 23:16 ``GLITCH``
 0x404  DMTD_STATUS        R      0x3          Bit 0 ``LOST_REF``, bit 1 ``LOST_LOCAL``, bit 2
                                               ``MISMATCH``, bit 3 ``LOCAL_RANGE``, bits 15:8 ``SEQ`` of
@@ -391,21 +425,27 @@ Offset Name               Access Reset        Description
 0x420  DMTD_LOST_COUNT    R      0            Bits 15:0, rises of the lost flag, saturates
 ====== ================== ====== ============ ======================================================
 
-``DMTD_STATUS`` bits 3:0 are the synchronized levels, so ``LOST_REF`` and ``LOST_LOCAL`` read 1 while
-the DDMTD is disabled.
+``DMTD_STATUS`` bits 3:0 are the synchronized levels while the run has started. Otherwise
+``LOST_REF`` and ``LOST_LOCAL`` read 1 and ``MISMATCH`` and ``LOCAL_RANGE`` read 0, so bits 3:0 read
+0x3 from the cycle in which ``ENABLE`` is 0, after a core reset, and until the run has started.
 
 Timestamps
 ==========
 
 Three sources are stamped: transmit marks, receive marks and pulses. Each stamp is a time of day
 with a 16-bit fraction (2^-16 ns), and a per-source delay register (signed, 2^-16 ns) is added to
-it. Additions are normalized into [0, S) with a carry or borrow of one second.
+it. T(c) enters every stamp with its fraction cut to the upper 16 bits. Additions are normalized
+into [0, S) with one carry or borrow of one second, so each delay, and ``PULSE_DELAY`` plus
+``PULSE_CORR``, must stay below S − 16 ns in magnitude.
+
+Each mark is detected in a cycle s, given below for each source. Its stamp takes the delay
+registers as they are in cycle s + 1 and is written at the end of cycle s + 3.
 
 Transmit stamps
 ---------------
 
-A transmit mark high in cycle ``c`` is stamped T(c) with the fraction cut to its upper 16 bits, plus
-``TX_DELAY``. The stamp is exact, and its fine flag is set.
+A transmit mark high in cycle ``c`` is stamped T(c) plus ``TX_DELAY``, with s = c. The stamp is exact,
+and its fine flag is set.
 
 Receive stamps
 --------------
@@ -415,43 +455,77 @@ sampled high, expressed in local time: T(c) + (t − t_c)/T·A(c), where t_c is 
 ``i_clk`` that starts cycle ``c``, the last local edge at or before the reference edge t. At that edge
 a flop on ``i_clk_ref`` toggles. The core samples the toggle through two synchronizers, one whose
 first flop is clocked by the rising edge of ``i_clk`` and one whose first flop is clocked by the
-falling edge.
+falling edge. The output of the rising-edge synchronizer changes in cycle x, two cycles after its
+first flop takes the new level, and the output of the falling-edge synchronizer changes in cycle y,
+which is x or x + 1. The mark is detected in s = y + 1.
+
+Receive marks must be at least 4 reference cycles apart. A mark less than 4 reference cycles after
+the last accepted mark is ignored.
 
 The position of the reference edge inside the local cycle comes from the latest DDMTD single-beat
-phase, extrapolated to the mark's cycle by the change per beat:
+phase φ, extrapolated to the mark by the phase change per beat that the two beat periods give. The
+result used is the latest one that reached the core at least 5 cycles before x, in cycle v, and
 
-* φ_e = φ + (Δ·a) >> k (arithmetic, 2^-16 cycle), where a is the age of the result in cycles, the
-  cycles since the result reached the core plus 8,
+* d = ``ref_period`` − ``local_period``, the phase change per beat in helper cycles,
+* D = (φ mod 1)·N, the low 16 bits of φ read unsigned and shifted right by 16 − k, the helper cycles
+  by which the measurement, taken at the local beat edge, precedes the reference beat edge. When
+  ``local_period`` > N and D + N < ``local_period``, the measurement may also be one local beat
+  older, and D + N/2 is used instead,
+* a = x − v + 6 + D, the age of the measurement at the mark in cycles,
+* φ_e = φ + (d·a) >> (2k − 16) (arithmetic, 2^-16 cycle),
 
 and p = φ_e mod 1 (its low 16 bits, unsigned) is the reference edge's position after the local edge.
-When p is in [1/4, 3/4) the rising-edge synchronizer saw the toggle without ambiguity, else the
-falling-edge one did, and the stamp's cycle ``c`` follows from which one saw it. The stamp is
-T(c) + p·A(c) + ``RX_DELAY``, and its fine flag is set. It is within 1 ns of the true time.
+When p is in [1/4, 3/4) the rising-edge synchronizer saw the toggle without ambiguity and c = x − 2.
+Otherwise the falling-edge one did, and c = y − 2 for p < 1/4 and c = y − 3 for p ≥ 3/4. The stamp
+is T(c) + (p·A(c) >> 32) + ``RX_DELAY``, and its fine flag is set. It is within 1 ns of the true time
+when the delays of ``i_clk`` and ``i_clk_ref`` to the DDMTD samplers and to the synchronizers are
+matched.
 
-The fine flag is clear, and the stamp is T(c') + ``RX_DELAY`` with c' the cycle before the rising-edge
-synchronizer's first flop changed (within one cycle of the true time), when any of these holds: the
-DDMTD is disabled or lost, no result has arrived since it was enabled, a > 2^(k+1), or
-|(Δ·a) >> k| > 2^13 (an extrapolation of more than 1/8 cycle).
+The fine flag is clear, and the stamp is T(c') + ``RX_DELAY`` with c' = x − 2, the cycle before the
+rising-edge synchronizer's first flop changed (within one cycle of the true time), when any of these
+holds:
+
+* fewer than two results reached the core since the DDMTD was last disabled or lost, both counted up
+  to cycle x − 5 (the first result of a run has no beat periods),
+* x − v ≥ 2^(k+1),
+* ``|d|`` > N/16,
+* ``|(d·a) >> (2k − 16)|`` > 2^13 (an extrapolation of more than 1/8 cycle),
+* y is neither x nor x + 1.
 
 Pulse stamps
 ------------
 
-``i_pps_in`` is sampled by two synchronizers, one on each edge of ``i_clk``. A pulse is its rising
-edge after at least 2 cycles low. The first sampling edge that sees it high and the one before it
-bound the arrival to half a cycle. The stamp is the centre of that interval: T(c) − A(c)/4 when the
-rising edge that starts cycle ``c`` is the first to see it, T(c) + A(c)/4 when the falling edge inside
-cycle ``c`` is. Its error is at most a quarter cycle. ``PULSE_DELAY`` and the pending
-``PULSE_CORR`` are added. ``PULSE_CORR`` applies to the next pulse only and is cleared to 0 when a
-pulse uses it. Pulse stamps also go to the servo. Their fine flag is set.
+``i_pps_in`` is sampled by two synchronizers, one on each edge of ``i_clk``. A pulse is a first high
+sample that follows at least four low samples (two cycles low). The first sampling edge that sees it
+high and the one before it bound the arrival to half a cycle. The stamp is the centre of that
+interval: T(c) − (A(c) >> 18) when the rising edge that starts cycle ``c`` is the first to see it,
+T(c) + (A(c) >> 18) when the falling edge inside cycle ``c`` is, with s = c + 2. Its error is at most
+a quarter cycle, plus the truncations to 2^-16 ns. A pulse must stay high for more than half a
+cycle to be seen for certain. ``PULSE_DELAY`` and the pending ``PULSE_CORR`` are added.
+``PULSE_CORR`` applies to the next pulse only and is cleared to 0 at the end of cycle c + 3, unless a
+write of ``PULSE_CORR`` completes in that cycle, which is then kept for the following pulse.
+
+Every pulse is stamped, goes to the servo and raises ``PULSE_IN``, whether or not ``TS_CTRL.PULSE``
+is set, which only decides the FIFO entry. Pulse stamps have their fine flag set.
+
+After the core reset ends in cycle r0 (the first cycle with ``i_rst_n`` high), a receive mark with
+x − 2 < r0 + 4 and a pulse whose first high sample is in a cycle before r0 + 4 are ignored.
 
 FIFO and sequence numbers
 -------------------------
 
-Every stamp of an enabled source (``TS_CTRL``) is written into a 16-entry FIFO. Each source numbers
-its events from 0 after reset, 8 bits, wrapping, including those dropped. A full FIFO drops the new
-entry, counts it in that source's ``TS_LOST`` field (8 bits, saturating), sets the sticky
-``TS_STATUS.OVERFLOW`` and raises ``TS_OVERFLOW``. Writing 1 to ``OVERFLOW`` clears the flag and
-every loss count. Two stamps in one cycle are written in the order transmit, receive, pulse.
+Every stamp of a source enabled in ``TS_CTRL`` (as it is when the stamp is written) is written into
+a 16-entry FIFO. Stamps written in one cycle are written in the order transmit, receive, pulse. A
+write sees the level of the start of its cycle, so a pop in the same cycle does not make room for it.
+Each source numbers its stamps from 0 after reset, 8 bits, wrapping, including those dropped. A
+disabled source makes no entry and does not advance its number.
+
+A full FIFO drops the new entry, counts it in that source's ``TS_LOST`` field (8 bits, saturating),
+sets the sticky ``TS_STATUS.OVERFLOW`` and raises ``TS_OVERFLOW``. Writing 1 to ``OVERFLOW`` clears
+the flag and every loss count. A drop in the cycle of that write is kept, so the flag stays set and
+the count of the dropping source is 1. ``TS_READY`` is raised for every cycle that writes an entry
+and leaves the level at ``TS_CTRL.THRESHOLD`` or above. The event of both interrupts is the cycle
+after the write, in which ``TS_STATUS.LEVEL`` shows the new level.
 
 A read of ``TS_POP`` pops the oldest entry whole into holding registers and returns its first word.
 ``TS_NS``, ``TS_SEC_LO`` and ``TS_SEC_HI`` then read the rest of that entry. A pop of an empty FIFO
@@ -491,16 +565,16 @@ means that the local clock is behind or slow and must speed up, and a positive o
 Error
 -----
 
-=========== =================== =============================================================
-Source      Update              Error e, signed 48 bits
-=========== =================== =============================================================
-DDMTD       each result with    e = G − U_avg in 2^-16 cycle, where U_avg is the result's average
-            ``average_valid``   and G is the effective target below
-pulse       each pulse stamp    x = ns·2^16 + frac of the stamp, minus S·2^16 when x ≥ S·2^15,
-                                and e = −x, in 2^-16 ns
-firmware    each write of       e = {``SERVO_FW_ERROR_HI``, ``SERVO_FW_ERROR_LO``}, in 2^-16 ns
+=========== ===================== ==============================================================
+Source      Update                Error e, signed 48 bits
+=========== ===================== ==============================================================
+DDMTD       each result with      e = G − U_avg in 2^-16 cycle, where U_avg is the result's
+            ``average_valid``     average and G is the effective target below
+pulse       each pulse stamp      x = ns·2^16 + frac of the stamp, minus S·2^16 when x ≥ S·2^15,
+                                  and e = −x, in 2^-16 ns
+firmware    each write of         e = {``SERVO_FW_ERROR_HI``, ``SERVO_FW_ERROR_LO``}, in 2^-16 ns
             ``SERVO_FW_ERROR_HI``
-=========== =================== =============================================================
+=========== ===================== ==============================================================
 
 In DDMTD mode the first update after a start or a resume aligns the target: K = (U_avg −
 ``SERVO_SETPOINT`` + 2^15) >> 16 whole cycles, the goal is ``SERVO_SETPOINT`` + K·2^16, and G = U_avg,
@@ -517,10 +591,10 @@ The filter uses the error saturated to 32 bits, e_s. The gains are 16-bit signed
 bits below the output unit.
 
 * P = (K_p·e_s) >> s_p
-* J' = J + (K_i·e_s) >> s_i, then limited so that |J' >> 16| ≤ ``SERVO_INT_LIMIT`` (J' is set to
+* J' = J + (K_i·e_s) >> s_i, then limited so that \|J' >> 16\| ≤ ``SERVO_INT_LIMIT`` (J' is set to
   ±``SERVO_INT_LIMIT``·2^16 when it is beyond)
 * y = P + (J' >> 16)
-* if |y| ≤ ``SERVO_OUT_LIMIT`` the output is y and J takes J', else the output is ±``SERVO_OUT_LIMIT``
+* if \|y\| ≤ ``SERVO_OUT_LIMIT`` the output is y and J takes J', else the output is ±``SERVO_OUT_LIMIT``
   and J keeps its value (anti-windup)
 
 The output is 32 bits signed. In the DCO actuator mode ``o_dco_word`` is the output saturated to 24
@@ -542,9 +616,9 @@ State        Behaviour
 IDLE         ``SERVO_CTRL.RUN`` is 0. The output is ``SERVO_PRESET``, J = ``SERVO_PRESET``·2^16 and
              the holdover average H = ``SERVO_PRESET``·2^16. Updates are ignored.
 TRACK        Updates run the filter. After L (``SERVO_COUNTS.LOCK``) consecutive updates with
-             |e| ≤ ``SERVO_LOCK_THRESHOLD`` the state is LOCKED.
+             \|e\| ≤ ``SERVO_LOCK_THRESHOLD`` the state is LOCKED.
 LOCKED       Updates run the filter, and H = H + ((y_out·2^16 − H) >> ``SERVO_COUNTS.AVERAGE``) after
-             each that runs it. An update with |e| > ``SERVO_UNLOCK_THRESHOLD`` returns to TRACK.
+             each that runs it. An update with \|e\| > ``SERVO_UNLOCK_THRESHOLD`` returns to TRACK.
 HOLDOVER     The output is H >> 16 and J is frozen. A good update is one of the selected source while
              its fault is absent and ``SERVO_CTRL.HOLD`` is 0. After R (``SERVO_COUNTS.RESUME``)
              consecutive good updates the state is TRACK with J = H, and the DDMTD target is
@@ -568,8 +642,9 @@ firmware    no error write for ``SERVO_FW_TIMEOUT`` cycles since the last one or
 A timeout fault is present in a cycle in which no event of its source arrives and the last event,
 the start or the end of the core reset is at least the timeout's number of cycles earlier. The
 events are every DDMTD result, with or without ``average_valid``, every pulse stamp and every
-accepted write of ``SERVO_FW_ERROR_HI``. An update therefore clears its own source's timeout, and it
-is good when the source has no other fault. A fault present in a cycle moves the state in the next.
+accepted write of ``SERVO_FW_ERROR_HI``, counted in the cycle after the write. An update therefore
+clears its own source's timeout, and it is good when the source has no other fault. A fault present
+in a cycle moves the state in the next.
 
 A fault of a source that is not selected is shown in ``SERVO_STATE`` and changes nothing else. Every
 state change raises ``SERVO_STATE``. Entering and leaving LOCKED raise ``LOCK_GAINED`` and
@@ -579,7 +654,7 @@ Step
 ----
 
 In the pulse and firmware modes with ``SERVO_CTRL.STEP`` set, the first update with
-|e| > ``SERVO_STEP_THRESHOLD`` steps the time of day by D = e (when |e| < S·2^16) instead of running
+\|e\| > ``SERVO_STEP_THRESHOLD`` steps the time of day by D = e (when \|e\| < S·2^16) instead of running
 the filter, and raises ``SERVO_STEP``. No further step is made until the servo is started again. An
 error too large to step sets ``SERVO_STATE.STEP_RANGE``, uses up the step and runs the filter. A start
 clears ``STEP_USED`` and ``STEP_RANGE``. Updates in HOLDOVER never step.
@@ -606,8 +681,8 @@ Offset Name                   Access Reset        Description
 0x318  SERVO_SETPOINT         RW     0            Signed DDMTD phase setpoint, 2^-16 cycle
 0x31C  SERVO_SETPOINT_SLEW    RW     0            Largest target move per update, 2^-16 cycle
 0x320  SERVO_STEP_THRESHOLD   RW     0xFFFFFFFF   Step threshold, 2^-16 ns
-0x324  SERVO_LOCK_THRESHOLD   RW     0            Lock threshold on \|e\|
-0x328  SERVO_UNLOCK_THRESHOLD RW     0            Unlock threshold on \|e\|
+0x324  SERVO_LOCK_THRESHOLD   RW     0            Lock threshold on ``|e|``
+0x328  SERVO_UNLOCK_THRESHOLD RW     0            Unlock threshold on ``|e|``
 0x32C  SERVO_COUNTS           RW     0x0008_0808  Bits 7:0 ``LOCK`` L, bits 15:8 ``RESUME`` R (0 is
                                                   refused in either), bits 19:16 ``AVERAGE`` shift
 0x330  SERVO_PRESET           RW     0            Signed output in IDLE and integrator start

@@ -36,7 +36,7 @@ module mrl_tts_stamp_phase
   logic signed [SLOPE_W-1:0] slope_r;
   logic [DEPTH_W-1:0] age_base_r;
   logic steep_r;
-  logic have_r;
+  logic [1:0] results_r;
   logic [COUNT_W-1:0] count_r;
 
   // Pipeline
@@ -55,6 +55,7 @@ module mrl_tts_stamp_phase
   logic fine_r;
 
   // Arrival arithmetic
+  logic [4:0] k_r;
   logic k_valid;
   logic [DEPTH_W-1:0] beat;
   logic [DEPTH_W-1:0] depth_wrapped;
@@ -66,13 +67,22 @@ module mrl_tts_stamp_phase
   logic [SHIFT_W-1:0] product_shift;
   logic signed [PRODUCT_W-1:0] extrapolation;
 
-  assign k_valid = i_dmtd_k >= 5'(DMTD_K_MIN) && i_dmtd_k <= 5'(DMTD_K_MAX);
-  assign beat = DEPTH_W'(1) << i_dmtd_k;
+  // Keep a copy of k, which only changes while the DDMTD is disabled
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      k_r <= 5'(DMTD_K_MIN);
+    end else begin
+      k_r <= i_dmtd_k;
+    end
+  end
+
+  assign k_valid = k_r >= 5'(DMTD_K_MIN) && k_r <= 5'(DMTD_K_MAX);
+  assign beat = DEPTH_W'(1) << k_r;
 
   // Measure the age from the local beat edge, which comes (phase mod 1) * N helper cycles before
   // the reference beat edge. When the local beat is longer than N, a small phase may also belong
   // to the local edge one beat earlier, so the middle of the two is taken.
-  assign depth_wrapped = DEPTH_W'(i_dmtd_result.phase) >> (5'(PHASE_W) - i_dmtd_k);
+  assign depth_wrapped = DEPTH_W'($unsigned(i_dmtd_result.phase)) >> (5'(PHASE_W) - k_r);
   assign ambiguous = {1'b0, i_dmtd_result.local_period} > SLOPE_W'(beat)
       && SLOPE_W'(depth_wrapped) + SLOPE_W'(beat) < {1'b0, i_dmtd_result.local_period};
   assign depth = ambiguous ? depth_wrapped + (beat >> 1) : depth_wrapped;
@@ -86,16 +96,17 @@ module mrl_tts_stamp_phase
   );
   assign slope_magnitude = slope[SLOPE_W-1] ? SLOPE_W'(-slope) : SLOPE_W'(slope);
 
-  // Keep the latest result and count the cycles since it arrived
+  // Keep the latest result and count the cycles since it arrived. The first result of a run has
+  // no beat periods yet, so the position is trusted from the second.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      have_r  <= 1'b0;
-      count_r <= '0;
+      results_r <= '0;
+      count_r   <= '0;
     end else begin
-      if (!i_dmtd_enabled || i_dmtd_lost || !k_valid) begin
-        have_r <= 1'b0;
-      end else if (i_dmtd_valid) begin
-        have_r <= 1'b1;
+      if (!i_dmtd_enabled || i_dmtd_lost || !k_valid || k_r != i_dmtd_k) begin
+        results_r <= '0;
+      end else if (i_dmtd_valid && results_r != 2'd2) begin
+        results_r <= results_r + 1'b1;
       end
       if (i_dmtd_valid) begin
         count_r <= '0;
@@ -114,7 +125,7 @@ module mrl_tts_stamp_phase
     end
   end
 
-  // Stage A: age and validity
+  // Form the age
   assign stale_limit = ((COUNT_W + 1)'(beat) << 1) - (COUNT_W + 1)'(5);
 
   always_ff @(posedge i_clk) begin
@@ -123,21 +134,21 @@ module mrl_tts_stamp_phase
     phase_a_r <= phase_r;
   end
 
-  // Stage B: two partial products
+  // Multiply the slope by each half of the age
   always_ff @(posedge i_clk) begin
     high_b_r  <= PART_W'(slope_a_r * $signed({1'b0, age_a_r[AGE_W-1:AGE_LOW_W]}));
     low_b_r   <= PART_W'(slope_a_r * $signed({1'b0, age_a_r[AGE_LOW_W-1:0]}));
     phase_b_r <= phase_a_r;
   end
 
-  // Stage C: product
+  // Sum the partial products
   always_ff @(posedge i_clk) begin
     product_c_r <= (PRODUCT_W'(high_b_r) <<< AGE_LOW_W) + PRODUCT_W'(low_b_r);
     phase_c_r   <= phase_b_r;
   end
 
-  // Stage D: scale by 2^(16 - 2k) and add to the phase
-  assign product_shift = SHIFT_W'({i_dmtd_k, 1'b0} - 6'(PHASE_W));
+  // Scale by 2^(16 - 2k) and add to the phase
+  assign product_shift = SHIFT_W'({k_r, 1'b0} - 6'(PHASE_W));
   assign extrapolation = product_c_r >>> product_shift;
 
   always_ff @(posedge i_clk) begin
@@ -152,7 +163,7 @@ module mrl_tts_stamp_phase
       fine_c_r <= 1'b0;
       fine_r   <= 1'b0;
     end else begin
-      fine_a_r <= have_r && k_valid && !steep_r && (COUNT_W + 1)'(count_r) < stale_limit;
+      fine_a_r <= results_r == 2'd2 && k_valid && !steep_r && (COUNT_W + 1)'(count_r) < stale_limit;
       fine_b_r <= fine_a_r;
       fine_c_r <= fine_b_r;
       fine_r   <= fine_c_r && extrapolation <= EXTRAPOLATION_LIMIT
@@ -169,9 +180,9 @@ module mrl_tts_stamp_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       AGE_W'(count_r) + AGE_W'(age_base_r) >= AGE_W'(count_r));
 
-  // A fine position needs a result since the DDMTD was last enabled or lost
-  a_fine_needs_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fine_a_r |-> $past(have_r));
+  // A fine position needs two results since the DDMTD was last enabled or lost
+  a_fine_needs_results :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fine_a_r |-> $past(results_r) == 2'd2);
 `endif
 
 endmodule
