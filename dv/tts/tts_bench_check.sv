@@ -159,11 +159,13 @@ module tts_bench_check;
         model.slew_remain == 0 && model.slew_done_cycles.size() == 1 && model.addend == 38'h8_8000_0000,
         "slew used up");
 
-    // A transmit stamp with a delay of -2 ns borrows a second
+    // A transmit stamp with a delay of -2 ns borrows a second. It takes TX_DELAY of the cycle after
+    // the mark and enters the FIFO three cycles after the mark.
     step(model, 1, TS_CTRL, 32'h0000_0101);
     step(model, 1, TX_DELAY, 32'hFFFE_0000);
     model.now = '{sec: 48'd7, ns: 30'd0, frac: 32'h0001_8000};
     step(model, 0, 0, 0, 0, 1);
+    repeat (3) step(model);
     expect_true(model.tx_expected.size() == 1, "one transmit stamp");
     if (model.tx_expected.size() == 1) begin
       stamp = model.tx_expected.pop_back();
@@ -172,6 +174,7 @@ module tts_bench_check;
     end
     step(model, 1, TS_CTRL, 32'h0000_0100);
     step(model, 0, 0, 0, 0, 1);
+    repeat (3) step(model);
     expect_true(model.tx_expected.size() == 0, "no stamp with the transmit source disabled");
 
     // Servo filter: P = (Kp e) >> s, J += (Ki e) >> s, limits and anti-windup

@@ -8,6 +8,8 @@ typedef struct {
   local_time_t truth;
   real cycle_ns;
   longint cycle;
+  bit need_fine;
+  bit need_coarse;
 } expect_t;
 
 class TtsStampBoard;
@@ -50,7 +52,10 @@ class TtsStampBoard;
     if (failures.size() < 32) failures.push_back(text);
   endfunction
 
+  // The fine flag a receive stamp must have is fixed when its mark is expected
   function void expect_stamp(expect_t item);
+    item.need_fine   = require_fine;
+    item.need_coarse = require_coarse;
     expected[item.source].push_back(item);
   endfunction
 
@@ -117,7 +122,7 @@ class TtsStampBoard;
     if (stamp.source == 2'd1) begin
       if (stamp.fine) begin
         fine_count++;
-        if (require_coarse)
+        if (item.need_coarse)
           fail($sformatf("receive stamp %s has the fine flag (cycle %0d)", show(stamp), item.cycle
                ));
         rx_errors.push_back(error_ns);
@@ -133,7 +138,7 @@ class TtsStampBoard;
       end else begin
         coarse_count++;
         rx_coarse_errors.push_back(error_ns);
-        if (require_fine)
+        if (item.need_fine)
           fail($sformatf("receive stamp %s has no fine flag (cycle %0d)", show(stamp), item.cycle));
         if (error_ns > item.cycle_ns + 0.001 || error_ns < -item.cycle_ns - 0.001)
           fail($sformatf("coarse receive stamp %s is %.3f ns from true time", show(stamp), error_ns

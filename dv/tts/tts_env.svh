@@ -227,7 +227,13 @@ class TtsEnv;
       real t;
       t = pulse_pending[i].at;
       if (t >= t_end) continue;
-      if (rst_n && c >= core_release_cycle + 4 && model.regs[TS_CTRL][2]) begin
+      // Every pulse outside the reset uses up the correction; the FIFO takes it only when enabled
+      if (!rst_n || c < core_release_cycle + 4) pulse_ignored++;
+      else if (!model.regs[TS_CTRL][2]) begin
+        pulse_corr = 0;
+        model.pulse_corr_known = 0;
+        model.regs[PULSE_CORR] = 0;
+      end else begin
         fraction = (t - t_start) / (t_end - t_start);
         item.source = 2'd2;
         item.seq = 8'(pulse_seq);
@@ -246,7 +252,7 @@ class TtsEnv;
         pulse_corr = 0;
         model.pulse_corr_known = 0;
         model.regs[PULSE_CORR] = 0;
-      end else pulse_ignored++;
+      end
       pulse_pending.delete(i);
       i--;
     end
@@ -364,7 +370,7 @@ class TtsEnv;
   task rx_mark(output longint edge_index);
     @(negedge vif.clk_ref);
     edge_index = ref_clock.edges;
-    rx_pending.push_back('{edge_index, vif.ref_rst_n === 1'b1 && edge_index > ref_release_edge + 8
+    rx_pending.push_back('{edge_index, vif.ref_rst_n === 1'b1 && edge_index > ref_release_edge + 10
                          });
     vif.rx_mark = 1;
     @(negedge vif.clk_ref);
@@ -412,8 +418,8 @@ class TtsEnv;
 
   // Configure and enable the DDMTD
   task enable_dmtd(int k, int m, int glitch);
-    fw.set(DMTD_CTRL, {8'h0, 8'(glitch), 4'h0, 4'(m), 4'(k), 3'h0, 1'b0});
-    fw.set(DMTD_CTRL, {8'h0, 8'(glitch), 4'h0, 4'(m), 4'(k), 3'h0, 1'b1});
+    fw.set(DMTD_CTRL, {8'h0, 8'(glitch), 4'(m), 3'h0, 5'(k), 3'h0, 1'b0});
+    fw.set(DMTD_CTRL, {8'h0, 8'(glitch), 4'(m), 3'h0, 5'(k), 3'h0, 1'b1});
   endtask
 
   task disable_dmtd();

@@ -55,6 +55,13 @@ typedef struct {
   logic signed [47:0] servo_step_offset;
 } core_sample_t;
 
+// A transmit mark waiting for its stamp
+typedef struct {
+  tod_t time_of_day;
+  longint cycle;
+  bit [31:0] delay;
+} tx_mark_t;
+
 // One completed APB transfer as the bus monitor saw it
 typedef struct {
   bit write;
@@ -111,6 +118,7 @@ class TtsModel;
   bit state_in_reset;
   bit pulse_corr_known;
   int tx_seq;
+  tx_mark_t tx_marks[$];
   stamp_t tx_expected[$];
   bus_event_t bus_events[$];
   longint pps_rise_cycles[$];
@@ -169,6 +177,7 @@ class TtsModel;
     tod_hold_frac = 0;
     pps_hold_sec = 0;
     tx_seq = 0;
+    tx_marks.delete();
     firmware_update_cycle = -1000;
     pulse_corr_known = 1;
     state_in_reset = 1;
@@ -239,8 +248,8 @@ class TtsModel;
       SERVO_FW_ERROR_HI:
       return regs[SERVO_CTRL][1:0] != 2'd2 || cycle_index - firmware_update_cycle <= SERVO_IN_FLIGHT;
       DMTD_CTRL: begin
-        if (data[7:4] < 10 || data[7:4] > 16 || data[11:8] > 8 || data[23:16] == 0) return 1;
-        return (old[0] || data[0]) && (data[23:4] & 20'hFF0FF) != (old[23:4] & 20'hFF0FF);
+        if (data[8:4] < 10 || data[8:4] > 16 || data[15:12] > 8 || data[23:16] == 0) return 1;
+        return (old[0] || data[0]) && (data & 32'h00FF_F1F0) != (old & 32'h00FF_F1F0);
       end
       default: return 0;
     endcase
@@ -495,7 +504,7 @@ class TtsModel;
     bit rising;
     longint unsigned value;
     longint unsigned limit;
-    longint unsigned next_addend;
+    longint next_addend;
 
     // Time of day
     limit = longint'(second_length()) << 32;
@@ -538,9 +547,11 @@ class TtsModel;
     servo_rate = 0;
     if (use_probe && s.probe_bound && !$isunknown(s.servo_rate))
       servo_rate = longint'(s.servo_rate);
-    next_addend = increment() + longint'(sign_extend(longint'(regs[TOD_RATE]), 32)) + servo_rate +
+    next_addend = longint'(increment()) + sign_extend(longint'(regs[TOD_RATE]), 32) + servo_rate +
         slew_amount;
-    addend = 38'(next_addend & ADDEND_MASK);
+
+    // A negative sum gives an addend of 0, so time never runs backward
+    addend = next_addend < 0 ? 38'h0 : 38'(next_addend & longint'(ADDEND_MASK));
     if (slew_remain != 0) begin
       slew_remain -= slew_amount;
       if (slew_remain == 0) slew_done_cycles.push_back(cycle_index + 1);
@@ -548,7 +559,8 @@ class TtsModel;
 
     // PPS edge, width and skipped carries
     rising = carry && regs[PPS_CTRL][0] && !pps;
-    if (carry && pps && pps_skipped != 16'hFFFF) pps_skipped++;
+    // A carry counts as skipped only when it would otherwise have made an edge
+    if (carry && regs[PPS_CTRL][0] && pps && pps_skipped != 16'hFFFF) pps_skipped++;
     if (pps) begin
       if (pps_left > 1) pps_left--;
       else pps = 0;
@@ -588,14 +600,19 @@ class TtsModel;
     end
     state_in_reset = 0;
 
-    // Transmit stamp from the registers of this cycle
-    if (s.tx_mark && regs[TS_CTRL][0]) begin
+    // A transmit mark is stamped with T of its cycle c and TX_DELAY as held in c + 1, and
+    // enters the FIFO at the end of c + 3 if TS_CTRL enables the source then
+    if (s.tx_mark) tx_marks.push_back('{now, cycle_index, 0});
+    while (tx_marks.size() > 0 && tx_marks[0].cycle + 3 == cycle_index) begin
       stamp_t stamp;
-      stamp = stamp_of(now, regs[TX_DELAY]);
-      stamp.source = 2'd0;
-      stamp.seq = 8'(tx_seq);
-      tx_expected.push_back(stamp);
-      tx_seq++;
+      if (regs[TS_CTRL][0]) begin
+        stamp = stamp_of(tx_marks[0].time_of_day, tx_marks[0].delay);
+        stamp.source = 2'd0;
+        stamp.seq = 8'(tx_seq);
+        tx_expected.push_back(stamp);
+        tx_seq++;
+      end
+      void'(tx_marks.pop_front());
     end
 
     // Judge the bus on this cycle's registers, then advance, then let the write take hold
@@ -609,6 +626,7 @@ class TtsModel;
     end
     advance(s);
     if (write_ok) apply_write(write_address, write_data);
+    foreach (tx_marks[i]) if (tx_marks[i].cycle == cycle_index) tx_marks[i].delay = regs[TX_DELAY];
     if (slew_start) slew_remain = offset <<< 16;
     if (slew_cancel) slew_remain = 0;
     cycle_index++;

@@ -369,14 +369,10 @@ task average_run(int m, int count);
   int results;
   int averages;
   int wraps;
-  int scaled_first;
-  int shifted_first;
   longint last_result_cycle;
   real drift;
   real lag;
   drift = osc.offset * real'((1 << DEFAULT_K) + 1);
-  scaled_first = 0;
-  shifted_first = 0;
   results = 0;
   averages = 0;
   wraps = 0;
@@ -436,23 +432,19 @@ task average_run(int m, int count);
     window.push_back(unwrapped);
     results++;
 
-    // A window closes every 2^m results from the first of the run.
-    // The specification leaves open whether the sum is scaled to 2^-16 cycle before or after
-    // the shift, so either rounding is taken and each is counted.
+    // A window closes every 2^m results from the first of the run, and its average is the sum of
+    // the running phases in 2^-16 cycle shifted right by m
     if (results % (1 << m) == 0) begin
       longint sum;
       sum = 0;
       foreach (window[i]) sum += window[i];
-      if (average == (sum >>> m)) scaled_first++;
-      else if (average == ((sum >>> 6) >>> m) <<< 6) shifted_first++;
-      else
-        fail($sformatf(
-             "M = %0d: average %0d after result %0d, the window gives %0d",
-             1 << m,
-             average,
-             results,
-             sum >>> m
-             ));
+      check(average == (sum >>> m), $sformatf(
+            "M = %0d: average %0d after result %0d, the window gives %0d",
+            1 << m,
+            average,
+            results,
+            sum >>> m
+            ));
       window.delete();
       averages++;
     end else if (results > (1 << m))
@@ -460,14 +452,7 @@ task average_run(int m, int count);
     last_average = average;
   end
   check(wraps >= 1, $sformatf("M = %0d: the phase wrapped %0d times", 1 << m, wraps));
-  figure($sformatf(
-         "M = %0d: %0d results, %0d averages (%0d from the shifted sum of scaled phases, %0d from the scaled shift of helper-cycle sums), %0d wraps",
-         1 << m,
-         results,
-         averages,
-         scaled_first,
-         shifted_first,
-         wraps
+  figure($sformatf("M = %0d: %0d results, %0d averages, %0d wraps", 1 << m, results, averages, wraps
          ));
   disable_dmtd();
 endtask

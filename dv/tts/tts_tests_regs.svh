@@ -83,7 +83,7 @@ task test_reg_readback();
   // Each averaging length in DMTD_CTRL, written while the DDMTD is disabled
   for (int m = 0; m <= 8; m++) begin
     bit [31:0] stored;
-    value = {8'h0, 8'd8, 4'h0, 4'(m), 4'd10, 4'h0};
+    value = {8'h0, 8'd8, 4'(m), 3'h0, 5'd10, 4'h0};
     fw.write(DMTD_CTRL, value, error);
     check(!error, $sformatf("DMTD_CTRL 0x%08h with M = %0d refused", value, m));
     fw.get(DMTD_CTRL, stored);
@@ -217,16 +217,17 @@ task test_reg_refusal();
   // DDMTD configuration
   expect_refused(DMTD_CTRL, 32'h0004_0090, "K of 9");
   expect_refused(DMTD_CTRL, 32'h0004_0110, "K of 17");
-  expect_refused(DMTD_CTRL, 32'h0004_09A0, "M of 9");
+  expect_refused(DMTD_CTRL, 32'h0004_90A0, "M of 9");
   expect_refused(DMTD_CTRL, 32'h0000_00A0, "glitch of 0");
-  expect_accepted(DMTD_CTRL, 32'h0008_08B0, "K 11, M 8, glitch 8");
-  expect_refused(DMTD_CTRL, 32'h0008_08A1, "K change in the enabling write");
-  expect_accepted(DMTD_CTRL, 32'h0008_08B1, "enable");
-  expect_refused(DMTD_CTRL, 32'h0008_08A1, "K change while enabled");
-  expect_refused(DMTD_CTRL, 32'h0008_07B1, "M change while enabled");
-  expect_refused(DMTD_CTRL, 32'h0009_08B1, "glitch change while enabled");
-  expect_refused(DMTD_CTRL, 32'h0008_08A0, "K change in the disabling write");
-  expect_accepted(DMTD_CTRL, 32'h0008_08B0, "disable");
+  expect_accepted(DMTD_CTRL, 32'h0004_0100, "K of 16");
+  expect_accepted(DMTD_CTRL, 32'h0008_80B0, "K 11, M 8, glitch 8");
+  expect_refused(DMTD_CTRL, 32'h0008_80A1, "K change in the enabling write");
+  expect_accepted(DMTD_CTRL, 32'h0008_80B1, "enable");
+  expect_refused(DMTD_CTRL, 32'h0008_80A1, "K change while enabled");
+  expect_refused(DMTD_CTRL, 32'h0008_70B1, "M change while enabled");
+  expect_refused(DMTD_CTRL, 32'h0009_80B1, "glitch change while enabled");
+  expect_refused(DMTD_CTRL, 32'h0008_80A0, "K change in the disabling write");
+  expect_accepted(DMTD_CTRL, 32'h0008_80B0, "disable");
   expect_accepted(DMTD_CTRL, 32'h0004_00A0, "K change while disabled");
 
   // Nothing above changed a register that the model does not expect
@@ -382,10 +383,8 @@ task test_fifo();
     tx_burst(1);
     wait_cycles(10);
     fw.get(INT_STATUS, value);
-    if (i <= 4)
-      check(value[0] == (i == 4), $sformatf("TS_READY %b at level %0d with threshold 4", value[0], i
-            ));
-    else figure($sformatf("TS_READY %b for a write that brings the level from 4 to 5", value[0]));
+    check(value[0] == (i >= 4), $sformatf("TS_READY %b at level %0d with threshold 4", value[0], i
+          ));
     fw.set(INT_STATUS, 32'h1);
   end
   board.expected[0].delete();

@@ -64,6 +64,7 @@ task test_two_way();
     wait_cycles(100);
     tx_mark();
     t4 = master.receive(departures[$].start);
+    wait_cycles(4);
     wait_stamp(2'd1, 8'(rx_seq_of_edge[edge_index]), t2, found);
     if (!found) begin
       fail($sformatf("exchange %0d: no receive stamp", n));
@@ -466,7 +467,9 @@ task test_reset_ref();
       rx_mark(edge_index);
       wait_ref_cycles(int'(rng.range(10, 50)));
     end
-    earlier = int'(rx_counted);
+    // In odd rounds a mark one reference cycle before the reset, which is stamped
+    earlier = int'(rx_counted) + round % 2;
+    if (round % 2 == 1) rx_mark(edge_index);
 
     // A mark during the reset and one in the first cycle after it, both ignored
     fork

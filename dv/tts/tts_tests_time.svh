@@ -372,14 +372,14 @@ function real second_error(local_time_t t, real second);
   return t.ns < second / 2.0 ? t.ns : t.ns - second;
 endfunction
 
-// Coarse receive stamps: the DDMTD disabled, no result yet, a stale result, a lost beat, and an
-// extrapolation beyond 1/8 cycle
+// Coarse receive stamps: the DDMTD disabled, no result yet, a stale result, a lost beat, and a
+// phase change per beat beyond N/16
 task test_stamps_coarse();
   longint edge_index;
   int fine_before;
   int coarse_before;
   real offsets_ppm[$];
-  offsets_ppm = '{5.0, 20.0, 40.0, 60.0, 90.0};
+  offsets_ppm = '{5.0, 20.0, 40.0, 60.0, 90.0, 120.0, 150.0, -40.0, -90.0};
   bring_up();
   osc.steered = 0;
   fw.set(RX_DELAY, 32'(rng.range(-655360, 655360)));
@@ -422,13 +422,19 @@ task test_stamps_coarse();
   vif.dmtd_rst_n = 1;
   wait_cycles(6000);
 
-  // Fine and coarse counts at lower offsets, where every mark should be fine
+  // The fine flag needs the phase change per beat d = ref_period - local_period within N/16,
+  // which at N = 2^10 allows a local offset up to 61 ppm. Marks are fine at 40 ppm and below,
+  // coarse at 90 ppm and above, and either near the limit.
   foreach (offsets_ppm[i]) begin
     osc.offset = offsets_ppm[i] * 1.0e-6;
     wait_cycles(6000);
-    fine_before   = board.fine_count;
+    fine_before = board.fine_count;
     coarse_before = board.coarse_count;
+    board.require_fine = offsets_ppm[i] <= 40.0 && offsets_ppm[i] >= -40.0;
+    board.require_coarse = offsets_ppm[i] >= 90.0 || offsets_ppm[i] <= -90.0;
     coarse_marks(20);
+    board.require_fine   = 0;
+    board.require_coarse = 0;
     figure($sformatf(
            "at %.0f ppm: %0d fine and %0d coarse receive stamps",
            offsets_ppm[i],
@@ -436,25 +442,6 @@ task test_stamps_coarse();
            board.coarse_count - coarse_before
            ));
   end
-
-  // At 150 ppm a beat moves the phase by 0.15 cycle, so marks late in a beat extrapolate
-  // beyond 1/8 cycle and are coarse, and early ones stay fine
-  osc.offset = 150.0e-6;
-  wait_cycles(6000);
-  fine_before   = board.fine_count;
-  coarse_before = board.coarse_count;
-  coarse_marks(60);
-  check(board.fine_count > fine_before && board.coarse_count > coarse_before, $sformatf(
-        "at 150 ppm: %0d fine and %0d coarse stamps",
-        board.fine_count - fine_before,
-        board.coarse_count - coarse_before
-        ));
-  // At 120 ppm a beat moves the phase by 0.12 cycle, under 1/8 even extrapolated over a whole beat
-  osc.offset = 120.0e-6;
-  wait_cycles(6000);
-  board.require_fine = 1;
-  coarse_marks(30);
-  board.require_fine = 0;
   wait_cycles(300);
   report_ps("fine receive stamp error", board.rx_errors);
   report_ps("coarse receive stamp error", board.rx_coarse_errors);
