@@ -18,6 +18,7 @@ class ServoBench;
   longint last_step_offset;
   longint last_event[3];
   longint last_access;
+  longint pulse_missing_cycle;
 
   function new(virtual servo_if vif);
     this.vif = vif;
@@ -73,6 +74,7 @@ class ServoBench;
            expected.rdata
            ));
     end
+    compare_strobes();
     if (plant != null) plant.advance(vif.dco_word, vif.rate, vif.rate_enable);
 
     @(posedge vif.clk);
@@ -80,13 +82,43 @@ class ServoBench;
     #1;
     cycle++;
     compare_outputs();
-    if (plant != null && vif.step_valid === 1'b1) plant.phase += real'(vif.step_offset);
 
     in.req = '0;
     in.dmtd_valid = 0;
     in.pulse_valid = 0;
   endtask
 
+  // Check the strobes that follow this cycle's inputs, the reset and the second length among them
+  function void compare_strobes();
+    bit dco_now;
+    bit pulse_missing;
+    bit step_now;
+    model.strobes(in, dco_now, pulse_missing, step_now);
+    if (vif.dco_valid !== dco_now) begin
+      fail($sformatf(
+           "DCO valid %0b with reset input %0b, model %0b", vif.dco_valid, in.rst_n, dco_now));
+    end
+    if (vif.irq[EV_PULSE_MISSING] !== pulse_missing) begin
+      fail($sformatf("pulse missing %0b, model %0b", vif.irq[EV_PULSE_MISSING], pulse_missing));
+    end
+    if (vif.step_valid !== step_now || vif.irq[EV_STEP] !== step_now) begin
+      fail($sformatf(
+           "step %0b and its event %0b, model %0b", vif.step_valid, vif.irq[EV_STEP], step_now));
+    end
+    if (vif.irq[EV_PULSE_MISSING] === 1'b1) begin
+      events[EV_PULSE_MISSING]++;
+      pulse_missing_cycle = cycle;
+    end
+    if (vif.dco_valid === 1'b1) dco_loads++;
+    if (vif.step_valid === 1'b1) begin
+      events[EV_STEP]++;
+      steps_seen++;
+      last_step_offset = vif.step_offset;
+      if (plant != null) plant.phase += real'(vif.step_offset);
+    end
+  endfunction
+
+  // Check the registered outputs after the clock edge
   function void compare_outputs();
     if (vif.dco_word !== DCO_W'(model.dco_word) || vif.dco_valid !== model.dco_valid) begin
       fail($sformatf(
@@ -106,24 +138,15 @@ class ServoBench;
            model.rate_enable()
            ));
     end
-    if (vif.step_valid !== model.step_valid || vif.step_offset !== OFFSET_W'(model.step_offset)) begin
+    if (vif.step_offset !== OFFSET_W'(model.step_offset)) begin
+      fail($sformatf("step offset %0d, model %0d", vif.step_offset, model.step_offset));
+    end
+    if (vif.irq[EV_HOLD_LEFT:0] !== model.irq[EV_HOLD_LEFT:0]) begin
       fail($sformatf(
-           "step %0b offset %0d, model %0b %0d",
-           vif.step_valid,
-           vif.step_offset,
-           model.step_valid,
-           model.step_offset
+           "interrupt events %05b, model %05b", vif.irq[EV_HOLD_LEFT:0], model.irq[EV_HOLD_LEFT:0]
            ));
     end
-    if (vif.irq !== model.irq) begin
-      fail($sformatf("interrupt events %07b, model %07b", vif.irq, model.irq));
-    end
-    for (int i = 0; i < EV_COUNT; i++) if (vif.irq[i] === 1'b1) events[i]++;
-    if (vif.dco_valid === 1'b1) dco_loads++;
-    if (vif.step_valid === 1'b1) begin
-      steps_seen++;
-      last_step_offset = vif.step_offset;
-    end
+    for (int i = 0; i <= EV_HOLD_LEFT; i++) if (vif.irq[i] === 1'b1) events[i]++;
   endfunction
 
   task run_cycles(longint count);

@@ -337,6 +337,7 @@ class ServoModel;
     bit pulse_fault;
     bit dmtd_fault;
     bit fw_fault;
+    bit step_dropped;
     int next_state;
     longint out_next;
     bit out_load;
@@ -346,6 +347,9 @@ class ServoModel;
       reset();
       return;
     end
+
+    // Step strobe of this cycle, dropped when it no longer fits the second
+    step_dropped = step_valid && !step_fits(in.second);
 
     // Register access
     addr = {in.req.addr[11:2], 2'b00};
@@ -415,6 +419,9 @@ class ServoModel;
     if (next_state == ST_IDLE) begin
       out_next = longint'($signed(preset));
       out_load = running || preset_written || ctrl_written;
+    end else if (start) begin
+      out_next = longint'($signed(preset));
+      out_load = 1;
     end else if (next_state == ST_HOLDOVER && state != ST_HOLDOVER) begin
       out_next = average >>> 16;
       out_load = 1;
@@ -433,8 +440,6 @@ class ServoModel;
     irq[EV_LOCK_LOST] = state == ST_LOCKED && next_state != ST_LOCKED;
     irq[EV_HOLD_ENTERED] = next_state == ST_HOLDOVER && state != ST_HOLDOVER;
     irq[EV_HOLD_LEFT] = state == ST_HOLDOVER && next_state != ST_HOLDOVER;
-    irq[EV_PULSE_MISSING] = pulse_fault && !pulse_fault_last;
-    irq[EV_STEP] = take_step;
     if (next_state != state) state_changes++;
     pulse_fault_last = pulse_fault;
 
@@ -451,6 +456,7 @@ class ServoModel;
     out = out_next;
 
     // Counters and flags
+    if (step_dropped) step_range = 1;
     if (start) begin
       lock_count = 0;
       good_count = 0;
@@ -545,6 +551,22 @@ class ServoModel;
         default: ;
       endcase
     end
+  endfunction
+
+  // Strobes of the current cycle, which depend on its inputs
+  function bit step_fits(bit [29:0] second);
+    return magnitude(step_offset) < (longint'(second) <<< 16);
+  endfunction
+
+  function void strobes(servo_in_t in, output bit dco_now, output bit pulse_missing,
+                        output bit step_now);
+    bit dmtd_fault;
+    bit pulse_fault;
+    bit fw_fault;
+    faults(in, fw_update_pending, dmtd_fault, pulse_fault, fw_fault);
+    dco_now = dco_valid && in.rst_n;
+    pulse_missing = in.rst_n && pulse_fault && !pulse_fault_last;
+    step_now = step_valid && step_fits(in.second);
   endfunction
 
   // Rate actuator outputs, from the registered state

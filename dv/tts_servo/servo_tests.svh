@@ -714,6 +714,23 @@ class ServoTests extends ServoBench;
     dmtd_result(-90000);
     settle();
     check(steps_seen == 3, "step in the DDMTD mode");
+
+    $display("- second shortened while a step is in flight");
+    stop(SRC_DMTD);
+    write_setting(SERVO_STEP_THRESHOLD, 1000 << 16);
+    start(SRC_FIRMWARE, 0, CTRL_STEP);
+    fw_update(500 << 16);
+    fw_error(900_000 << 16);
+    run_cycles(last_event[SRC_FIRMWARE] + LATENCY - cycle);
+    in.second = 30'd900_000;
+    settle();
+    check(steps_seen == 3, "step that no longer fits the second");
+    read_reg(SERVO_STATE, data);
+    check((data & STATE_STEP_USED) != 0 && (data & STATE_STEP_RANGE) != 0, "range flags");
+    expect_reg(SERVO_OUT, 500 << 16, "output after a dropped step");
+    fw_update(-(899_999 << 16));
+    check(steps_seen == 3, "step after the range was used");
+    in.second = 30'd1_000_000;
   endtask
 
   // Lock declare and lose thresholds, and the holdover average
@@ -968,6 +985,16 @@ class ServoTests extends ServoBench;
     write_reg(SERVO_CTRL, SRC_DMTD);
     expect_reg(SERVO_CTRL, SRC_DMTD, "control after a change in IDLE");
     check(events[EV_STATE] == 7, $sformatf("%0d state interrupts", events[EV_STATE]));
+
+    $display("- a start that selects the DCO actuator loads the preset");
+    write_reg(SERVO_CTRL, SRC_FIRMWARE | CTRL_RATE);
+    write_reg(SERVO_PRESET, 32'h1234);
+    dco_loads = 0;
+    write_reg(SERVO_CTRL, SRC_FIRMWARE | CTRL_RUN);
+    tick();
+    check(dco_loads == 1 && vif.dco_word == 24'h1234, $sformatf(
+          "%0d DCO loads, word 0x%06h after the start", dco_loads, vif.dco_word));
+    stop(SRC_FIRMWARE);
   endtask
 
   // Exact timeout cycles and one pulse missing interrupt per gap
@@ -1036,7 +1063,11 @@ class ServoTests extends ServoBench;
     while (events[EV_HOLD_ENTERED] == 0 && cycle < started + timeout + 100) tick();
     check(cycle == started + timeout + 1, $sformatf(
           "holdover %0d cycles after the start", cycle - started));
-    if (source == SRC_PULSE) check(events[EV_PULSE_MISSING] == 1, "no pulse missing interrupt");
+    if (source == SRC_PULSE) begin
+      check(events[EV_PULSE_MISSING] == 1, "no pulse missing interrupt");
+      check(pulse_missing_cycle == started + timeout, $sformatf(
+            "pulse missing %0d cycles after the start", pulse_missing_cycle - started));
+    end
     stop(source);
 
     for (int offset = -1; offset <= 0; offset++) begin
@@ -1053,6 +1084,12 @@ class ServoTests extends ServoBench;
   // Core reset at every step of an update
   task test_reset_mid_update();
     bit [31:0] data;
+
+    $display("- a reset in the cycle of a DCO load");
+    write_reg(SERVO_PRESET, 99);
+    dco_loads = 0;
+    core_reset(2);
+    check(dco_loads == 0, "DCO valid in a reset cycle");
     for (int at = 0; at <= LATENCY; at++) begin
       gains(3, 1, 5000, 2);
       write_reg(SERVO_PRESET, 77);

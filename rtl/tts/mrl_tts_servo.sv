@@ -134,6 +134,7 @@ module mrl_tts_servo
   logic              [         TIMEOUT_W-1:0] pulse_age_r;
   logic              [         TIMEOUT_W-1:0] fw_age_r;
   logic                                       pulse_fault_r;
+  logic                                       pulse_missing;
 
   // Outputs
   logic signed       [             DCO_W-1:0] dco_word_r;
@@ -145,8 +146,6 @@ module mrl_tts_servo
   logic                                       irq_lock_lost_r;
   logic                                       irq_hold_entered_r;
   logic                                       irq_hold_left_r;
-  logic                                       irq_pulse_missing_r;
-  logic                                       irq_step_r;
 
   // Register access
   logic              [        REG_ADDR_W-1:0] reg_addr;
@@ -209,6 +208,11 @@ module mrl_tts_servo
   logic signed       [             OUT_W-1:0] out_next;
   logic                                       out_load;
   logic                                       idle_load;
+
+  // Step range at the strobe
+  logic signed       [          OFFSET_W-1:0] step_second;
+  logic                                       step_fits;
+  logic                                       step_strobe;
 
   // Decode the register address
   assign reg_addr = {i_reg.addr[REG_ADDR_W-1:2], 2'b00};
@@ -528,6 +532,12 @@ module mrl_tts_servo
     end else begin
       state_r <= state_nxt;
 
+      // Drop a step that no longer fits the second. TOD_SECOND may have been written while the
+      // program ran, and the time of day normalizes a step with one carry or borrow only.
+      if (step_valid_r && !step_fits) begin
+        step_range_r <= 1'b1;
+      end
+
       if (start_r) begin
         lock_count_r <= '0;
         good_count_r <= '0;
@@ -581,6 +591,9 @@ module mrl_tts_servo
     if (state_nxt == SERVO_IDLE) begin
       out_next = preset_r;
       out_load = idle_load;
+    end else if (start_r) begin
+      out_next = preset_r;
+      out_load = 1'b1;
     end else if (state_nxt == SERVO_HOLDOVER && state_r != SERVO_HOLDOVER) begin
       out_next = average_r[INTEG_W-1:INTEG_FRAC_W];
       out_load = 1'b1;
@@ -638,9 +651,15 @@ module mrl_tts_servo
     end
   end
 
+  // Test the step against the second length of its strobe cycle
+  assign step_second = OFFSET_W'({i_second, 16'h0});
+  assign step_fits = step_offset_r < step_second && step_offset_r > -step_second;
+  assign step_strobe = step_valid_r && step_fits;
+
+  // Hold the DCO strobe low from the first reset cycle
   assign o_dco_word = dco_word_r;
-  assign o_dco_valid = dco_valid_r;
-  assign o_step_valid = step_valid_r;
+  assign o_dco_valid = dco_valid_r && i_rst_n;
+  assign o_step_valid = step_strobe;
   assign o_step_offset = step_offset_r;
   assign o_rate = out_r;
   assign o_rate_enable = actuator_rate_r && running;
@@ -653,16 +672,12 @@ module mrl_tts_servo
       irq_lock_lost_r <= 1'b0;
       irq_hold_entered_r <= 1'b0;
       irq_hold_left_r <= 1'b0;
-      irq_pulse_missing_r <= 1'b0;
-      irq_step_r <= 1'b0;
     end else begin
       irq_state_r <= state_nxt != state_r;
       irq_lock_gained_r <= state_nxt == SERVO_LOCKED && state_r != SERVO_LOCKED;
       irq_lock_lost_r <= state_r == SERVO_LOCKED && state_nxt != SERVO_LOCKED;
       irq_hold_entered_r <= state_nxt == SERVO_HOLDOVER && state_r != SERVO_HOLDOVER;
       irq_hold_left_r <= state_r == SERVO_HOLDOVER && state_nxt != SERVO_HOLDOVER;
-      irq_pulse_missing_r <= pulse_fault && !pulse_fault_r;
-      irq_step_r <= commit && take_step;
     end
   end
 
@@ -671,8 +686,10 @@ module mrl_tts_servo
   assign o_irq_lock_lost = irq_lock_lost_r;
   assign o_irq_hold_entered = irq_hold_entered_r;
   assign o_irq_hold_left = irq_hold_left_r;
-  assign o_irq_pulse_missing = irq_pulse_missing_r;
-  assign o_irq_step = irq_step_r;
+  // Raise the missing pulse in the first fault cycle, as REF_LOST does
+  assign pulse_missing = pulse_fault && !pulse_fault_r && i_rst_n;
+  assign o_irq_pulse_missing = pulse_missing;
+  assign o_irq_step = step_strobe;
 
 `ifndef SYNTHESIS
   logic [2:0] mode;
