@@ -600,7 +600,9 @@ bits below the output unit.
 The output is 32 bits signed. In the DCO actuator mode ``o_dco_word`` is the output saturated to 24
 bits, and ``o_dco_valid`` is high for one cycle when it is loaded. The output is loaded by an update
 that runs the filter, on the entry into HOLDOVER, and in IDLE on the entry and on each write of
-``SERVO_PRESET`` or ``SERVO_CTRL``. In the rate actuator mode the output is the servo rate Rs in the
+``SERVO_PRESET`` or ``SERVO_CTRL``. The write of ``RUN`` = 1 that starts the servo is such a write,
+so it loads ``SERVO_PRESET`` onto ``o_dco_word`` with an ``o_dco_valid`` strobe when the actuator
+that it selects is the DCO. In the rate actuator mode the output is the servo rate Rs in the
 time-of-day addend in every state but IDLE, in 2^-32 ns per cycle, and ``o_dco_word`` holds its last
 value. An update's output is loaded a fixed number of cycles after its measurement, stated in the
 servo design document, and the servo takes the next update at any time after that. An update that
@@ -635,7 +637,8 @@ Source      Fault
 DDMTD       the lost or mismatch level from the DDMTD, or no result for ``SERVO_DMTD_TIMEOUT``
             cycles
 pulse       no pulse stamp for ``SERVO_PULSE_TIMEOUT`` cycles since the last one or the start,
-            which also raises ``PULSE_MISSING`` once per gap
+            which also raises ``PULSE_MISSING`` once per gap, with the first cycle of the
+            fault as its event
 firmware    no error write for ``SERVO_FW_TIMEOUT`` cycles since the last one or the start
 =========== ================================================================================
 
@@ -658,6 +661,12 @@ In the pulse and firmware modes with ``SERVO_CTRL.STEP`` set, the first update w
 the filter, and raises ``SERVO_STEP``. No further step is made until the servo is started again. An
 error too large to step sets ``SERVO_STATE.STEP_RANGE``, uses up the step and runs the filter. A start
 clears ``STEP_USED`` and ``STEP_RANGE``. Updates in HOLDOVER never step.
+
+The range is tested again in the cycle of the step strobe, against the S held in that cycle, because
+``TOD_SECOND`` can be written while the update is in flight. A step that fails this test is
+dropped. It sets ``STEP_RANGE`` in the next cycle, uses up the step, raises nothing and leaves the
+output, J and H unchanged. A ``TOD_SECOND`` write that completes in the strobe cycle itself is not
+seen by the test, so change ``TOD_SECOND`` only while no step can be made.
 
 Servo registers
 ---------------
@@ -698,7 +707,9 @@ Offset Name                   Access Reset        Description
 0x34C  SERVO_ERROR            R      0            Error of the latest update saturated to 32 bits
 0x350  SERVO_AVERAGE          R      0            H >> 16, signed
 0x354  SERVO_INTEG            R      0            J >> 16, signed
-0x358  SERVO_UPDATES          R      0            Updates taken since reset, wraps
+0x358  SERVO_UPDATES          R      0            Updates completed since reset, wraps. A step
+                                                  and an update in HOLDOVER count. An update
+                                                  dropped on arrival or in flight does not
 ====== ====================== ====== ============ ====================================================
 
 Timing constraints

@@ -151,11 +151,12 @@ State          Commit
 ============== ====================================================================================
 TRACK, LOCKED  In the pulse and firmware modes with ``STEP`` set and the step unused, an error over
                the threshold makes a step when \|e\| < S·2^16 and sets ``STEP_RANGE`` otherwise.
+               The step strobe tests the range again (see States).
                Without a step the output, J (unless the output was limited) and, in LOCKED, H are
                loaded. The lock count advances or clears, and the state moves to LOCKED or TRACK.
 HOLDOVER       The good count advances, or the state returns to TRACK with J = H and the target
                alignment set when it reaches R.
-every state    ``SERVO_ERROR`` takes e_s, ``SERVO_UPDATES`` counts, and a DDMTD update stores G and,
+every state    ``SERVO_ERROR`` takes e_s, ``SERVO_UPDATES`` counts the commit, and a DDMTD update stores G and,
                when it aligned, K.
 ============== ====================================================================================
 
@@ -175,19 +176,30 @@ write of ``HOLD`` in cycle w shows in cycle w + 2.
 
 In IDLE the output register, J and H are loaded from ``SERVO_PRESET`` in every cycle, so a write of
 ``SERVO_PRESET`` in cycle w shows on the output in cycle w + 2, as does a load of ``o_dco_word``
-after a write of ``SERVO_CTRL``. On the entry into HOLDOVER the output is loaded with
+after a write of ``SERVO_CTRL``. The start loads the output too, so a start that selects the DCO
+actuator puts ``SERVO_PRESET`` on ``o_dco_word`` in cycle w + 2, with the state. On the entry into HOLDOVER the output is loaded with
 H >> 16. The resume keeps the output, which equals J >> 16 after J = H.
 
 Each timeout is a 32-bit count of the cycles since its source's last event (the strobe of a firmware
 error), the start or the end of reset, saturating at 2^32 − 1. The count is 1 in the cycle after an
 event and in the first cycle after reset. A timeout fault is the count at or above the timeout
 register in a cycle without an event, so a timeout of T cycles raises its fault in cycle c0 + T
-after an event in cycle c0. ``PULSE_MISSING`` is raised when the pulse fault rises, which happens
-once per gap. The faults of all three sources are computed in every state and shown in
+after an event in cycle c0. ``o_irq_pulse_missing`` is high in the first cycle of the pulse fault,
+which comes once per gap. It compares the fault with its value in the cycle before, as the DDMTD's
+lost event does. The faults of all three sources are computed in every state and shown in
 ``SERVO_STATE``, and only the selected one reaches the state machine.
 
-The interrupt events, ``o_step_valid`` and ``o_dco_valid`` are registered, so each is high in the
+The state events, ``o_step_valid`` and ``o_dco_valid`` come from registers, so each is high in the
 first cycle of the state or output that it reports, and ``INT_STATUS`` is set in the cycle after.
+``o_dco_valid`` is also held low while ``i_rst_n`` is low, because its register would otherwise keep
+a load for the first reset cycle.
+
+The step strobe register is loaded by the commit, and ``o_step_valid`` and ``o_irq_step`` show it
+only when \|D\| < S·2^16 with the ``i_second`` of the strobe cycle. The step register holds D, so
+the test is two comparisons against ±S·2^16. A step that fails it is dropped and sets
+``STEP_RANGE`` in the next cycle. The commit has then taken the update as a step, so the output, J
+and H keep their values. ``TOD_SECOND`` written while the program runs is the only way to fail
+this test, because the program itself tests the range in step 10.
 
 Registers
 ---------
@@ -242,7 +254,9 @@ register accesses, including the firmware error writes. It drives the register p
 does, with a setup cycle after every access. ``make test-tts_servo`` runs its tests,
 each in its own simulation, and prints one result line per test. A fixed-point model, written from
 the specification and the timing above, predicts the register answer in every cycle and every
-output after every cycle, and the bench compares them in every test. A plant closes the loop: an
+output after every cycle, and the bench compares them in every test. ``o_dco_valid``,
+``o_step_valid``, ``o_irq_step`` and ``o_irq_pulse_missing`` depend on the inputs of their own
+cycle, so the bench also compares them within each cycle, after it drives the inputs. A plant closes the loop: an
 oscillator whose phase (2^-16 cycle) or time error (2^-16 ns) integrates its frequency offset and
 the DCO word or the rate every cycle, measured by rounding toward minus infinity.
 
@@ -273,7 +287,8 @@ latency             output 19 cycles after the strobe for each source, drops in 
                     firmware writes up to the end of the update
 clamps              output and integrator limits, anti-windup, DCO word and error saturation
 step                the one-time step, its threshold, ``STEP_RANGE``, a start that clears them, no step
-                    in HOLDOVER or in the DDMTD mode
+                    in HOLDOVER or in the DDMTD mode, and a step dropped because S was shortened
+                    to \|D\| in its strobe cycle
 lock                declare after L in a row with \|e\| = threshold, hold between the thresholds, lose
                     above the unlock threshold, H after each update in LOCKED
 holdover            entry on each fault of the selected source (lost, mismatch, DDMTD timeout, pulse
@@ -281,9 +296,12 @@ holdover            entry on each fault of the selected source (lost, mismatch, 
                     run of good updates, exit after R with J = H, target alignment after the resume
 holdover_other      no entry on faults of the sources that are not selected, shown in
                     ``SERVO_STATE``, in each mode
-mode_change         source and actuator changes refused outside IDLE and taken in IDLE
-timeouts            exact fault cycles, ``PULSE_MISSING`` once per gap, a pulse in its timeout's cycle
-reset_mid_update    a core reset in every cycle of an update, and an access in the first cycle after
+mode_change         source and actuator changes refused outside IDLE and taken in IDLE, and a start
+                    that selects the DCO actuator loading ``SERVO_PRESET`` onto ``o_dco_word``
+timeouts            exact fault cycles, ``PULSE_MISSING`` in the first fault cycle and once per gap, a
+                    pulse in its timeout's cycle
+reset_mid_update    a core reset in every cycle of an update, an access in the first cycle after, and
+                    a reset in the cycle of a DCO load
 error_forms         the half-second fold of pulses, the firmware sign, alignment rounding, the 2^48
                     wrap of the target and the setpoint slew
 cancel              a one-cycle fault in every step of an update in flight, and hold and stop in
