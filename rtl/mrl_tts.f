@@ -1,4 +1,6 @@
 rtl/tts/mrl_tts_pkg.sv
+rtl/common/mrl_ram_2p_macro.sv
+rtl/common/mrl_ram_2p.sv
 rtl/common/mrl_sync.sv
 rtl/common/mrl_sync_fall.sv
 rtl/common/mrl_cdc_handshake.sv
@@ -14,6 +16,7 @@ rtl/tts/mrl_tts_stamp_phase.sv
 rtl/tts/mrl_tts_stamp_pulse.sv
 rtl/tts/mrl_tts_stamp_sum.sv
 rtl/tts/mrl_tts_stamp_math.sv
+rtl/tts/mrl_tts_stamp_stage.sv
 rtl/tts/mrl_tts_stamp_fifo.sv
 rtl/tts/mrl_tts_stamp.sv
 rtl/tts/mrl_tts_servo_mult.sv

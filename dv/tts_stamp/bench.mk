@@ -5,7 +5,7 @@ STAMP_BUILD := build/tts_stamp
 STAMP_SEED ?= 20261220
 STAMP_TESTS := tx pulse rx_sweep rx_2ppm_k10_rise rx_2ppm_k10_fall rx_2ppm_k14_rise rx_2ppm_k14_fall rx_2ppm_k14_slow \
                rx_addend rx_rules rx_steep fifo regs reset_core reset_ref
-STAMP_SOURCES := $(shell cat rtl/mrl_tts.f | grep -E 'mrl_tts_pkg|mrl_sync|_stamp') \
+STAMP_SOURCES := $(shell cat rtl/mrl_tts.f | grep -E 'mrl_tts_pkg|mrl_sync|mrl_ram_2p|_stamp') \
                  $(shell cat dv/tts_stamp/stamp_tb.f) $(wildcard dv/tts_stamp/*.svh)
 
 .PHONY: test-tts_stamp build-tts_stamp
@@ -13,7 +13,7 @@ STAMP_SOURCES := $(shell cat rtl/mrl_tts.f | grep -E 'mrl_tts_pkg|mrl_sync|_stam
 $(STAMP_BUILD)/obj/Vstamp_tb: $(STAMP_SOURCES) dv/tts_stamp/stamp_tb.f rtl/mrl_tts.f
 	@mkdir -p $(STAMP_BUILD)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) --timescale 1ns/1fs --top-module stamp_tb -Mdir $(STAMP_BUILD)/obj \
-	  -Idv/tts_stamp $(shell cat rtl/mrl_tts.f | grep -E 'mrl_tts_pkg|mrl_sync|_stamp') \
+	  -Idv/tts_stamp $(shell cat rtl/mrl_tts.f | grep -E 'mrl_tts_pkg|mrl_sync|mrl_ram_2p|_stamp') \
 	  -f dv/tts_stamp/stamp_tb.f >$(STAMP_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(STAMP_BUILD)/build.log; echo "FAIL tts_stamp.build: Verilator build failed"; exit 1; }
 

@@ -29,6 +29,7 @@ module mrl_tts_stamp
 
   localparam int SOURCES = 3;
   localparam int BLANK_W = 3;
+  localparam int ADJUST_W = REG_DATA_W + 2;
 
   // Marks are ignored until the synchronizers have refilled after the core reset
   localparam logic [BLANK_W-1:0] BLANK_CYCLES = BLANK_W'(6);
@@ -96,9 +97,24 @@ module mrl_tts_stamp
   logic                         pulse_corr_used;
 
   // Stamps and FIFO
-  logic        [   SOURCES-1:0] stamp_valid;
-  logic        [   SOURCES-1:0] stamp_fine;
-  tts_time_t                    stamp           [SOURCES];
+  logic        [   SOURCES-1:0] ready_valid;
+  logic        [   SOURCES-1:0] ready_fine;
+  tts_time_t                    ready_base      [SOURCES];
+  logic signed [  ADJUST_W-1:0] ready_adjust    [SOURCES];
+  logic        [   SOURCES-1:0] enable_next;
+  logic                         adder_valid;
+  logic                         adder_fine;
+  tts_time_t                    adder_base;
+  logic signed [  ADJUST_W-1:0] adder_adjust;
+  logic                         sum_keep;
+  tts_source_e                  sum_source;
+  logic        [  TS_SEQ_W-1:0] sum_seq;
+  logic                         stamp_valid;
+  logic                         stamp_fine;
+  tts_time_t                    stamp;
+  tts_stamp_t                   entry;
+  logic                         pulse_stamped;
+  logic        [   SOURCES-1:0] staged_lost;
   tts_stamp_t                   head;
   logic                         head_valid;
   logic        [     SEC_W-1:0] hold_sec;
@@ -166,13 +182,14 @@ module mrl_tts_stamp
       .o_rise  (pulse_rise)
   );
 
-  // Stamp arithmetic
-  mrl_tts_stamp_math u_math (
+  // Sub-cycle terms and offsets
+  mrl_tts_stamp_math #(
+      .ADJUST_W(ADJUST_W)
+  ) u_math (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_time           (i_time),
       .i_addend         (i_addend),
-      .i_second         (i_second),
       .i_tx_valid       (i_tx_mark),
       .i_rx_valid       (rx_valid),
       .i_rx_late        (rx_late),
@@ -185,10 +202,54 @@ module mrl_tts_stamp
       .i_pulse_delay    (pulse_delay_r),
       .i_pulse_corr     (pulse_corr_r),
       .o_pulse_corr_used(pulse_corr_used),
-      .o_valid          (stamp_valid),
-      .o_fine           (stamp_fine),
-      .o_stamp          (stamp)
+      .o_valid          (ready_valid),
+      .o_fine           (ready_fine),
+      .o_base           (ready_base),
+      .o_adjust         (ready_adjust)
   );
+
+  // One stamp a cycle, in source order
+  mrl_tts_stamp_stage #(
+      .ADJUST_W(ADJUST_W),
+      .SOURCES (SOURCES)
+  ) u_stage (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (ready_valid),
+      .i_fine      (ready_fine),
+      .i_base      (ready_base),
+      .i_adjust    (ready_adjust),
+      .i_keep      (enable_next),
+      .o_valid     (adder_valid),
+      .o_fine      (adder_fine),
+      .o_base      (adder_base),
+      .o_adjust    (adder_adjust),
+      .o_sum_keep  (sum_keep),
+      .o_sum_source(sum_source),
+      .o_sum_seq   (sum_seq),
+      .o_drop      (staged_lost)
+  );
+
+  mrl_tts_stamp_sum #(
+      .ADJUST_W(ADJUST_W)
+  ) u_sum (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_second(i_second),
+      .i_valid (adder_valid),
+      .i_fine  (adder_fine),
+      .i_base  (adder_base),
+      .i_adjust(adder_adjust),
+      .o_valid (stamp_valid),
+      .o_fine  (stamp_fine),
+      .o_stamp (stamp)
+  );
+
+  assign entry.source = sum_source;
+  assign entry.fine = stamp_fine;
+  assign entry.seq = sum_seq;
+  assign entry.stamp = stamp;
+  assign pulse_stamped = stamp_valid && sum_source == TS_PULSE;
 
   // FIFO
   mrl_tts_stamp_fifo #(
@@ -197,9 +258,9 @@ module mrl_tts_stamp
   ) u_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push      (stamp_valid & enable_r),
-      .i_fine      (stamp_fine),
-      .i_stamp     (stamp),
+      .i_push      (stamp_valid && sum_keep),
+      .i_entry     (entry),
+      .i_lost      (staged_lost),
       .i_pop       (pop),
       .i_clear     (clear),
       .o_head      (head),
@@ -290,6 +351,16 @@ module mrl_tts_stamp
   assign o_rsp.rdata = refused ? '0 : rdata;
   assign o_rsp.refused = refused;
 
+  // Enables as they will be in the next cycle, when a stamp's first chance to be written comes
+  always_comb begin
+    enable_next = enable_r;
+    if (write && offset == OFFSET_CTRL) begin
+      enable_next[TS_TX]    = i_reg.wdata[CTRL_TX];
+      enable_next[TS_RX]    = i_reg.wdata[CTRL_RX];
+      enable_next[TS_PULSE] = i_reg.wdata[CTRL_PULSE];
+    end
+  end
+
   // Write the registers. A write of the correction wins over its use by a pulse in the same cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -332,13 +403,13 @@ module mrl_tts_stamp
     end else begin
       irq_ready_r    <= written && level_next >= threshold_r;
       irq_overflow_r <= dropped;
-      pulse_valid_r  <= stamp_valid[TS_PULSE];
+      pulse_valid_r  <= pulse_stamped;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (stamp_valid[TS_PULSE]) begin
-      pulse_stamp_r <= stamp[TS_PULSE];
+    if (pulse_stamped) begin
+      pulse_stamp_r <= stamp;
     end
   end
 
@@ -357,6 +428,10 @@ module mrl_tts_stamp
   // The csr never writes and reads in one cycle
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_reg.write && i_reg.read));
+
+  // The register port never pops in two cycles in a row, so the FIFO head is always loaded
+  a_pop_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |=> !pop);
 
   // The threshold stays in its range
   a_threshold_range :

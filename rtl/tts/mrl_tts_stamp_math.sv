@@ -2,12 +2,13 @@
 
 module mrl_tts_stamp_math
   import mrl_tts_pkg::*;
-(
+#(
+    parameter int ADJUST_W = REG_DATA_W + 2
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  tts_time_t                    i_time,
     input  logic        [    ADDEND_W:0] i_addend,
-    input  logic        [      NS_W-1:0] i_second,
     // detected marks
     input  logic                         i_tx_valid,
     input  logic                         i_rx_valid,
@@ -22,10 +23,11 @@ module mrl_tts_stamp_math
     input  logic signed [REG_DATA_W-1:0] i_pulse_delay,
     input  logic signed [REG_DATA_W-1:0] i_pulse_corr,
     output logic                         o_pulse_corr_used,
-    // stamps, in source order
+    // times and offsets, in source order
     output logic        [           2:0] o_valid,
     output logic        [           2:0] o_fine,
-    output tts_time_t                    o_stamp          [3]
+    output tts_time_t                    o_base           [3],
+    output logic signed [  ADJUST_W-1:0] o_adjust         [3]
 );
 
   localparam int TIME_DEPTH = 6;
@@ -34,7 +36,6 @@ module mrl_tts_stamp_math
   localparam int HALF_W = PHASE_W / 2;
   localparam int PART_W = ADDEND_FULL_W + HALF_W;
   localparam int PRODUCT_W = ADDEND_FULL_W + PHASE_W;
-  localparam int ADJUST_W = REG_DATA_W + 2;
 
   // The position times the addend is in 2^-48 ns, and a quarter of the addend is the addend
   // shifted by 2 in 2^-32 ns, each shifted down to 2^-16 ns
@@ -144,51 +145,15 @@ module mrl_tts_stamp_math
 
   assign o_pulse_corr_used = pulse_valid_1_r;
 
-  // Add each offset to the time of its mark's cycle
-  mrl_tts_stamp_sum #(
-      .ADJUST_W(ADJUST_W)
-  ) u_tx_sum (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_second(i_second),
-      .i_valid (tx_valid_2_r),
-      .i_fine  (1'b1),
-      .i_base  (time_line_r[TX_TAP]),
-      .i_adjust(tx_adjust_2_r),
-      .o_valid (o_valid[TS_TX]),
-      .o_fine  (o_fine[TS_TX]),
-      .o_stamp (o_stamp[TS_TX])
-  );
-
-  mrl_tts_stamp_sum #(
-      .ADJUST_W(ADJUST_W)
-  ) u_rx_sum (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_second(i_second),
-      .i_valid (rx_valid_2_r),
-      .i_fine  (rx_fine_2_r),
-      .i_base  (rx_late_2_r ? time_line_r[RX_TAP+1] : time_line_r[RX_TAP]),
-      .i_adjust(rx_adjust_2_r),
-      .o_valid (o_valid[TS_RX]),
-      .o_fine  (o_fine[TS_RX]),
-      .o_stamp (o_stamp[TS_RX])
-  );
-
-  mrl_tts_stamp_sum #(
-      .ADJUST_W(ADJUST_W)
-  ) u_pulse_sum (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_second(i_second),
-      .i_valid (pulse_valid_2_r),
-      .i_fine  (1'b1),
-      .i_base  (time_line_r[PULSE_TAP]),
-      .i_adjust(pulse_adjust_2_r),
-      .o_valid (o_valid[TS_PULSE]),
-      .o_fine  (o_fine[TS_PULSE]),
-      .o_stamp (o_stamp[TS_PULSE])
-  );
+  // Hand each offset and the time of its mark's cycle to the staging
+  assign o_valid = {pulse_valid_2_r, rx_valid_2_r, tx_valid_2_r};
+  assign o_fine = {1'b1, rx_fine_2_r, 1'b1};
+  assign o_base[TS_TX] = time_line_r[TX_TAP];
+  assign o_base[TS_RX] = rx_late_2_r ? time_line_r[RX_TAP+1] : time_line_r[RX_TAP];
+  assign o_base[TS_PULSE] = time_line_r[PULSE_TAP];
+  assign o_adjust[TS_TX] = tx_adjust_2_r;
+  assign o_adjust[TS_RX] = rx_adjust_2_r;
+  assign o_adjust[TS_PULSE] = pulse_adjust_2_r;
 
 `ifndef SYNTHESIS
   // The receive sub-cycle term stays below one addend
