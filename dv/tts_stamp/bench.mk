@@ -4,7 +4,7 @@
 STAMP_BUILD := build/tts_stamp
 STAMP_SEED ?= 20261220
 STAMP_TESTS := tx pulse rx_sweep rx_2ppm_k10_rise rx_2ppm_k10_fall rx_2ppm_k14_rise rx_2ppm_k14_fall rx_2ppm_k14_slow \
-               rx_addend rx_rules rx_steep fifo regs reset_core reset_ref
+               rx_addend rx_rules rx_steep fifo fifo_stage regs reset_core reset_ref
 STAMP_SOURCES := $(shell cat rtl/mrl_tts.f | grep -E 'mrl_tts_pkg|mrl_sync|mrl_ram_2p|_stamp') \
                  $(shell cat dv/tts_stamp/stamp_tb.f) $(wildcard dv/tts_stamp/*.svh)
 

@@ -313,36 +313,115 @@ task automatic fifo_round(logic [2:0] sources);
   repeat (8) @(posedge clk);
 endtask
 
-// Predict the level, the losses and the interrupt counts of the FIFO from the sorted events
+// Pops the register port made, by the cycle of their first access cycle, and the entries the model
+// hands to them (-1 for an empty pop)
+longint pop_log[$];
+int model_popped[$];
+
+always @(negedge clk) begin
+  if (rst_n && dut.pop) pop_log.push_back(cycle);
+end
+
+function automatic void fifo_model_pop(inout int level, inout int queue[$], inout int pop_next);
+  int index;
+  index = -1;
+  if (level > 0) begin
+    index = queue.pop_front();
+    level--;
+  end
+  model_popped.push_back(index);
+  pop_next++;
+endfunction
+
+// Predict the level, the losses and the interrupt counts of the FIFO from the sorted events. The
+// model stages each source's stamp in one register and feeds the adder one stamp a cycle, the
+// oldest first and the first source among stamps of one cycle. A stamp that finds its source's
+// register still waiting is dropped in its own cycle, and the FIFO decides the others one cycle
+// after the adder takes them.
 task automatic fifo_predict(int threshold, int kept_before, output int kept, output int lost[3],
                             output int ready, output int overflow);
-  longint start;
   int level;
-  bit wrote;
-  bit dropped;
+  int held[3];
+  int next;
+  int chosen;
+  int arrival[3];
+  longint now;
+  bit dropped_now;
+  int served_before;
+  int pop_next;
+  int queue[$];
   level = kept_before;
+  pop_next = 0;
+  model_popped.delete();
   ready = 0;
   overflow = 0;
-  for (int i = 0; i < 3; i++) lost[i] = 0;
-  for (int i = 0; i < events.size(); i++) begin
-    start   = events[i].start;
-    wrote   = 1'b0;
-    dropped = 1'b0;
-    while (i < events.size() && events[i].start == start) begin
+  served_before = -1;
+  for (int i = 0; i < 3; i++) begin
+    lost[i] = 0;
+    held[i] = -1;
+  end
+  if (events.size() == 0) begin
+    kept = level;
+    return;
+  end
+  next = 0;
+  now  = events[0].start;
+  while (pop_next < pop_log.size() && pop_log[pop_next] < now + 2) begin
+    fifo_model_pop(level, queue, pop_next);
+  end
+  while (next < events.size() || held[0] >= 0 || held[1] >= 0 || held[2] >= 0
+         || served_before >= 0) begin
+    dropped_now = 1'b0;
+
+    // Decide the stamp the adder took in the cycle before
+    if (served_before >= 0) begin
       if (level < TS_DEPTH) begin
         level++;
-        wrote = 1'b1;
+        queue.push_back(served_before);
+        if (level >= threshold) ready++;
       end else begin
-        lost[events[i].source]++;
-        events[i].seq = -1 - events[i].seq;
-        dropped = 1'b1;
+        lost[events[served_before].source]++;
+        events[served_before].seq = -1 - events[served_before].seq;
+        dropped_now = 1'b1;
       end
-      i++;
+      served_before = -1;
     end
-    i--;
-    if (wrote && level >= threshold) ready++;
-    if (dropped) overflow++;
+
+    // Take this cycle's arrivals and pick the oldest candidate
+    for (int i = 0; i < 3; i++) arrival[i] = -1;
+    while (next < events.size() && events[next].start == now) begin
+      arrival[events[next].source] = next;
+      next++;
+    end
+    chosen = -1;
+    for (int i = 0; i < 3; i++) begin
+      int candidate;
+      candidate = held[i] >= 0 ? held[i] : arrival[i];
+      if (candidate >= 0 && (chosen < 0 || events[candidate].start < events[chosen].start)) begin
+        chosen = candidate;
+      end
+    end
+    for (int i = 0; i < 3; i++) begin
+      if (held[i] >= 0 && held[i] == chosen) begin
+        held[i] = arrival[i];
+      end else if (held[i] >= 0 && arrival[i] >= 0) begin
+        lost[i]++;
+        events[arrival[i]].seq = -1 - events[arrival[i]].seq;
+        dropped_now = 1'b1;
+      end else if (arrival[i] >= 0 && arrival[i] != chosen) begin
+        held[i] = arrival[i];
+      end
+    end
+    served_before = chosen;
+    if (dropped_now) overflow++;
+
+    // Pop after the write decision, which saw the level at the start of the cycle
+    while (pop_next < pop_log.size() && pop_log[pop_next] == now + 2) begin
+      fifo_model_pop(level, queue, pop_next);
+    end
+    now++;
   end
+  while (pop_next < pop_log.size()) fifo_model_pop(level, queue, pop_next);
   kept = level;
 endtask
 
@@ -379,6 +458,7 @@ task automatic fifo_pop_all(int count);
   bus_unlock();
   if (valid) fail("an entry is left after the kept ones");
   events.delete();
+  pop_log.delete();
 endtask
 
 task automatic fifo_check_registers(int level, bit overflow, int lost[3]);
@@ -406,6 +486,7 @@ task automatic test_fifo();
   int threshold;
   start_position = 0.3;
   start_unit(3'b111);
+  pop_log.delete();
   threshold = 5;
   bus_lock();
   reg_write(TS_CTRL, 32'h0000_0507);
@@ -479,6 +560,179 @@ task automatic test_fifo();
   if (ready != ready_count)
     fail($sformatf("%0d TS_READY events at threshold 16, expected %0d", ready_count, ready));
   fifo_pop_all(kept);
+  for (int i = 0; i < 3; i++) expected[i].delete();
+endtask
+
+// Stamps that wait for the adder, three sources in one cycle at the end of the FIFO, and pops in
+// the cycles of the staggered writes
+task automatic test_fifo_stage();
+  int kept;
+  int lost[3];
+  int none[3];
+  int ready;
+  int overflow;
+  longint c;
+  int pops_in_full_write;
+  start_position = 0.3;
+  start_unit(3'b111);
+  pop_log.delete();
+  bus_lock();
+  reg_write(TS_CTRL, 32'h0000_0F07);
+  bus_unlock();
+  for (int i = 0; i < 3; i++) begin
+    seq_count[i] = 0;
+    none[i] = 0;
+  end
+
+  // Back-to-back transmit marks behind three stamps of one cycle. The second transmit stamp waits
+  // two cycles, and the third finds it still waiting.
+  $display("  tts_stamp.fifo_stage: transmit bursts behind three stamps of one cycle");
+  ready_count = 0;
+  overflow_count = 0;
+  for (int burst = 1; burst <= 3; burst++) begin
+    next_cycle();
+    c = cycle + 2;
+    rx_force_cycle = c - 1;
+    note_event(c + 2, TS_RX);
+    fork
+      pulse_at(rise_fs[cycle%HISTORY] + 2 * PERIOD_FS + PERIOD_FS / 5, 3 * PERIOD_FS);
+    join_none
+    note_event(c + 2, TS_PULSE);
+    while (cycle < c + 1) next_cycle();
+    tx_burst = burst;
+    for (int i = 0; i < burst; i++) note_event(c + 2 + i, TS_TX);
+    repeat (12) @(posedge clk);
+  end
+  repeat (20) @(posedge clk);
+  fifo_predict(15, 0, kept, lost, ready, overflow);
+  $display("  tts_stamp.fifo_stage: %0d entries kept, %0d/%0d/%0d dropped", kept, lost[0], lost[1],
+           lost[2]);
+  if (lost[TS_TX] != 1)
+    fail($sformatf("%0d transmit stamps dropped behind a waiting one", lost[TS_TX]));
+  fifo_check_registers(kept, lost[TS_TX] != 0, lost);
+  if (ready != ready_count || overflow != overflow_count) begin
+    fail($sformatf(
+         "%0d TS_READY and %0d TS_OVERFLOW events, expected %0d and %0d",
+         ready_count,
+         overflow_count,
+         ready,
+         overflow
+         ));
+  end
+  fifo_pop_all(kept);
+  bus_lock();
+  reg_write(TS_STATUS, 32'h0000_0100);
+  bus_unlock();
+
+  // Fill to 16 - room, then three stamps of one cycle, for each room of 0 to 3
+  for (int room = 0; room <= 3; room++) begin
+    $display("  tts_stamp.fifo_stage: three stamps of one cycle with room for %0d", room);
+    ready_count = 0;
+    overflow_count = 0;
+    for (int i = 0; i < TS_DEPTH - room; i++) begin
+      next_cycle();
+      tx_burst = 1;
+      note_event(cycle + 1, TS_TX);
+      repeat (4) @(posedge clk);
+    end
+    fifo_round(3'b111);
+    repeat (20) @(posedge clk);
+    fifo_predict(15, 0, kept, lost, ready, overflow);
+    fifo_check_registers(kept, room < 3, lost);
+    if (ready != ready_count || overflow != overflow_count) begin
+      fail($sformatf(
+           "room %0d: %0d TS_READY and %0d TS_OVERFLOW events, expected %0d and %0d",
+           room,
+           ready_count,
+           overflow_count,
+           ready,
+           overflow
+           ));
+    end
+    fifo_pop_all(kept);
+    bus_lock();
+    reg_write(TS_STATUS, 32'h0000_0100);
+    bus_unlock();
+    fifo_check_registers(0, 1'b0, none);
+  end
+
+  // Pops every other cycle while three stamps of one cycle are written into a FIFO with one free
+  // entry. A pop never makes room for a write of its own cycle.
+  pops_in_full_write = 0;
+  for (int offset = 0; offset < 2; offset++) begin
+    int pops_in_write;
+    logic [31:0] words[$];
+    $display(
+        "  tts_stamp.fifo_stage: pops every other cycle, offset %0d, into a FIFO with one free entry",
+        offset);
+    ready_count = 0;
+    overflow_count = 0;
+    pop_log.delete();
+    for (int i = 0; i < TS_DEPTH - 1; i++) begin
+      next_cycle();
+      tx_burst = 1;
+      note_event(cycle + 1, TS_TX);
+      repeat (4) @(posedge clk);
+    end
+    pops_in_write = 0;
+    fork
+      begin
+        logic [31:0] word;
+        repeat (6 + offset) @(posedge clk);
+        bus_lock();
+        repeat (6) begin
+          reg_read(TS_POP, word);
+          words.push_back(word);
+          if (dut.u_fifo.i_push) pops_in_write++;
+          if (dut.u_fifo.i_push && dut.level == TS_LEVEL_W'(TS_DEPTH)) pops_in_full_write++;
+          reg_read(TS_LOST, word);
+        end
+        bus_unlock();
+      end
+    join_none
+    fifo_round(3'b111);
+    repeat (30) @(posedge clk);
+    fifo_predict(15, 0, kept, lost, ready, overflow);
+    if (pops_in_write == 0) fail("no pop met a write");
+    if (model_popped.size() != words.size()) begin
+      fail($sformatf("%0d pops seen, %0d made", model_popped.size(), words.size()));
+    end
+    foreach (words[i]) begin
+      if (i < model_popped.size() && model_popped[i] >= 0) begin
+        int index;
+        index = model_popped[i];
+        if (!words[i][31] || int'(words[i][29:28]) != events[index].source
+            || int'(words[i][23:16]) != events[index].seq % 256) begin
+          fail($sformatf(
+               "pop %0d read 0x%08x, expected source %0d seq %0d",
+               i,
+               words[i],
+               events[index].source,
+               events[index].seq
+               ));
+        end
+        events[index].seq = -1000000;
+      end
+    end
+    $display("  tts_stamp.fifo_stage: %0d pops met a write, %0d entries left, %0d/%0d/%0d dropped",
+             pops_in_write, kept, lost[0], lost[1], lost[2]);
+    fifo_check_registers(kept, lost[0] + lost[1] + lost[2] != 0, lost);
+    if (ready != ready_count || overflow != overflow_count) begin
+      fail($sformatf(
+           "%0d TS_READY and %0d TS_OVERFLOW events, expected %0d and %0d",
+           ready_count,
+           overflow_count,
+           ready,
+           overflow
+           ));
+    end
+    fifo_pop_all(kept);
+    bus_lock();
+    reg_write(TS_STATUS, 32'h0000_0100);
+    bus_unlock();
+  end
+  $display("  tts_stamp.fifo_stage: %0d pops met a write into a full FIFO", pops_in_full_write);
+  if (pops_in_full_write == 0) fail("no pop met a write into a full FIFO");
   for (int i = 0; i < 3; i++) expected[i].delete();
 endtask
 
@@ -672,6 +926,7 @@ task automatic run_test(string name);
     "rx_2ppm_k14_slow": rx_scenario(14, -2.0, 0.10, 10000.0, 128, 110000);
     "rx_steep": test_rx_steep();
     "fifo": test_fifo();
+    "fifo_stage": test_fifo_stage();
     "regs": test_regs();
     "reset_core": test_reset_core();
     "reset_ref": test_reset_ref();

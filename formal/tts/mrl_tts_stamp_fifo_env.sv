@@ -3,20 +3,17 @@
 module mrl_tts_stamp_fifo_env
   import mrl_tts_pkg::*;
 (
-    input logic            i_clk,
-    input logic            i_rst_n,
-    input logic      [2:0] i_push,
-    input logic      [2:0] i_fine,
-    input tts_time_t       i_stamp_tx,
-    input tts_time_t       i_stamp_rx,
-    input tts_time_t       i_stamp_pulse,
-    input logic            i_pop,
-    input logic            i_clear
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_push,
+    input tts_stamp_t       i_entry,
+    input logic       [2:0] i_lost,
+    input logic             i_pop,
+    input logic             i_clear
 );
 
   localparam int SOURCES = 3;
 
-  tts_time_t                   stamp               [SOURCES];
   tts_stamp_t                  head;
   logic                        head_valid;
   logic       [     SEC_W-1:0] hold_sec;
@@ -28,20 +25,24 @@ module mrl_tts_stamp_fifo_env
   logic                        written;
   logic                        dropped;
   logic                        past_valid_r = 1'b0;
-
-  assign stamp[TS_TX]    = i_stamp_tx;
-  assign stamp[TS_RX]    = i_stamp_rx;
-  assign stamp[TS_PULSE] = i_stamp_pulse;
+  logic                        pop_r;
 
   // Start from reset
   always_ff @(posedge i_clk) begin
     past_valid_r <= 1'b1;
+    pop_r        <= i_pop && i_rst_n;
   end
 
   always @(posedge i_clk) begin
     if (!past_valid_r) begin
       assume (!i_rst_n);
     end
+  end
+
+  // The register port never pops in two cycles in a row, and entries name a real source
+  always @(posedge i_clk) begin
+    assume (!(pop_r && i_pop));
+    assume (i_entry.source != 2'd3);
   end
 
   mrl_tts_stamp_fifo #(
@@ -51,8 +52,8 @@ module mrl_tts_stamp_fifo_env
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push      (i_push),
-      .i_fine      (i_fine),
-      .i_stamp     (stamp),
+      .i_entry     (i_entry),
+      .i_lost      (i_lost),
       .i_pop       (i_pop),
       .i_clear     (i_clear),
       .o_head      (head),
@@ -74,11 +75,11 @@ module mrl_tts_stamp_fifo_env
     end
   end
 
-  // Reach a full FIFO, a partial drop, an empty pop and stored entries across the pointer wrap
+  // Reach a full FIFO, a drop with a pop, an empty pop and stored entries across the pointer wrap
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       cover (level == TS_LEVEL_W'(TS_DEPTH));
-      cover (&i_push && written && dropped);
+      cover (i_push && i_pop && dropped);
       cover (i_pop && !head_valid && past_valid_r);
       cover (u_fifo.write_r < u_fifo.read_r && level == TS_LEVEL_W'(8) && overflow);
     end

@@ -258,6 +258,7 @@ module mrl_tts_stamp_fifo
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       assert (level_r <= TS_LEVEL_W'(DEPTH));
+      assert (stored_r <= level_r);
       assert (POINTER_W'(write_r - read_r) == POINTER_W'(stored_r));
       assert (level_r == TS_LEVEL_W'(head_valid_r) + TS_LEVEL_W'(fetch_r) + stored_r);
       assert (!(head_valid_r && fetch_r));
@@ -265,6 +266,10 @@ module mrl_tts_stamp_fifo
       assert (level_r == model_level_r);
       assert (&model_match);
       assert (!fetch_r || fetched == ENTRY_W'(shadow_r[read_r-1'b1]));
+      for (int j = 0; j < DEPTH; j++) begin
+        assert (TS_LEVEL_W'(j) >= stored_r
+            || u_ram.g_model.memory[read_r+POINTER_W'(j)] == ENTRY_W'(shadow_r[read_r+POINTER_W'(j)]));
+      end
       assert (!(store && fetch && write_r == read_r));
       assert (!take || head_valid_r);
       assert (hold_sec_r == model_hold_sec_r && hold_ns_r == model_hold_ns_r);
@@ -285,6 +290,9 @@ module mrl_tts_stamp_fifo
   // Pointers, head and level agree
   a_level_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) level_r <= TS_LEVEL_W'(DEPTH));
+
+  a_stored_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stored_r <= level_r);
 
   a_level_pointers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
