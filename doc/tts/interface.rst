@@ -417,7 +417,8 @@ into [0, S) with one carry or borrow of one second, so each delay, and ``PULSE_D
 ``PULSE_CORR``, must stay below S − 16 ns in magnitude.
 
 Each mark is detected in a cycle s, given below for each source. Its stamp takes the delay
-registers as they are in cycle s + 1 and is written at the end of cycle s + 3.
+registers as they are in cycle s + 1 and is written at the end of cycle s + 3 + w, where w (0 to 2)
+is its wait for the FIFO given under FIFO and sequence numbers.
 
 Transmit stamps
 ---------------
@@ -492,18 +493,29 @@ x − 2 < r0 + 4 and a pulse whose first high sample is in a cycle before r0 + 4
 FIFO and sequence numbers
 -------------------------
 
-Every stamp of a source enabled in ``TS_CTRL`` (as it is when the stamp is written) is written into
-a 16-entry FIFO. Stamps written in one cycle are written in the order transmit, receive, pulse. A
-write sees the level of the start of its cycle, so a pop in the same cycle does not make room for it.
-Each source numbers its stamps from 0 after reset, 8 bits, wrapping, including those dropped. A
-disabled source makes no entry and does not advance its number.
+Every stamp of a source enabled in ``TS_CTRL`` (as it is in cycle s + 3) is written into a 16-entry
+FIFO. The FIFO takes one stamp per cycle, in the order of the cycles s and, for stamps of one cycle
+s, in the order transmit, receive, pulse. A stamp whose turn has not come in cycle s + 3 waits in a
+register of its source, and w is the number of stamps written ahead of it after cycle s + 2. A write
+sees the level of the start of its cycle, so a pop in the same cycle does not make room for it. Each
+source numbers its stamps from 0 after reset, 8 bits, wrapping, including those dropped. A disabled
+source makes no entry and does not advance its number.
 
-A full FIFO drops the new entry, counts it in that source's ``TS_LOST`` field (8 bits, saturating),
-sets the sticky ``TS_STATUS.OVERFLOW`` and raises ``TS_OVERFLOW``. Writing 1 to ``OVERFLOW`` clears
-the flag and every loss count. A drop in the cycle of that write is kept, so the flag stays set and
-the count of the dropping source is 1. ``TS_READY`` is raised for every cycle that writes an entry
-and leaves the level at ``TS_CTRL.THRESHOLD`` or above. The event of both interrupts is the cycle
-after the write, in which ``TS_STATUS.LEVEL`` shows the new level.
+A stamp is dropped when an earlier stamp of its source still waits at the end of cycle s + 2, that
+is, when that stamp is written after cycle s + 3. No stamp is dropped this way while the stamps of
+each source are at least 3 cycles apart, or while only one source is stamped. A pulse stamp dropped this way does not reach the servo and does not
+raise ``PULSE_IN``. Every other pulse stamp reaches the servo in the cycle after its write, or after
+the cycle in which it would be written when ``TS_CTRL.PULSE`` is clear.
+
+A full FIFO drops the new entry. Either drop counts the entry in that source's ``TS_LOST`` field (8
+bits, saturating), sets the sticky ``TS_STATUS.OVERFLOW`` and raises ``TS_OVERFLOW``. Writing 1 to
+``OVERFLOW`` clears the flag and every loss count. The drops in the cycle of that write are kept, so
+the flag stays set and the count of each dropping source is its number of drops in that cycle (a
+stamp dropped by the full FIFO and a later stamp of its source dropped behind a waiting one can fall
+in one cycle). ``TS_READY`` is raised for every cycle that writes an entry and leaves the level at
+``TS_CTRL.THRESHOLD`` or above. The event of both interrupts is the cycle after the write or the drop
+(cycle s + 3 for a stamp dropped behind a waiting one), in which ``TS_STATUS.LEVEL`` shows the new
+level.
 
 A read of ``TS_POP`` pops the oldest entry whole into holding registers and returns its first word.
 ``TS_NS``, ``TS_SEC_LO`` and ``TS_SEC_HI`` then read the rest of that entry. A pop of an empty FIFO

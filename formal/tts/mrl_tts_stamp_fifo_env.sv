@@ -79,9 +79,9 @@ module mrl_tts_stamp_fifo_env
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       cover (level == TS_LEVEL_W'(TS_DEPTH));
-      cover (i_push && i_pop && dropped);
+      cover (i_push && i_pop && level == TS_LEVEL_W'(TS_DEPTH));
       cover (i_pop && !head_valid && past_valid_r);
-      cover (u_fifo.write_r < u_fifo.read_r && level == TS_LEVEL_W'(8) && overflow);
+      cover (u_fifo.write_r < u_fifo.read_r && u_fifo.stored_r > TS_LEVEL_W'(1) && overflow);
     end
   end
 

@@ -2,7 +2,7 @@ Timestamp unit
 ==============
 
 ``mrl_tts_stamp`` stamps transmit marks, receive marks and pulses with the time of day, adds the
-per-source delays and keeps the stamps in a 16-entry FIFO that you pop through the timestamp
+per-source delays and keeps the stamps in a 16-entry FIFO in SRAM that you pop through the timestamp
 registers. It also hands every pulse stamp to the servo. The registers and every rule of the
 arithmetic are given in the interface specification (Timestamps). This section describes how the
 unit is built and why.
@@ -27,17 +27,19 @@ Module                    Contents
 ``mrl_tts_stamp_pulse``   pulse synchronizers on both edges and the pulse detector
 ``mrl_tts_stamp_math``    line of past times and addends, sub-cycle terms and delays of the three
                           sources
-``mrl_tts_stamp_sum``     addition of the offset and normalization to one second, one per source
-``mrl_tts_stamp_fifo``    FIFO with three write ports, numbering, loss counts, overflow flag and
-                          holding registers
+``mrl_tts_stamp_stage``   one waiting register per source, the order of the sources, numbering
+``mrl_tts_stamp_sum``     addition of the offset and normalization to one second, shared by the
+                          sources
+``mrl_tts_stamp_fifo``    FIFO in ``mrl_ram_2p`` with a registered head, loss counts, overflow flag
+                          and holding registers
 ``mrl_sync_fall``         synchronizer whose first flop is clocked on the falling edge
                           (``rtl/common``)
 ========================= =========================================================================
 
 A mark is detected in cycle s, which is c for a transmit mark, c + 2 for a pulse and y + 1 for a
-receive mark. From there all three sources run through pipelines of the same length, so stamps
-reach the FIFO in the order of their detection, and the three write ports keep the order transmit,
-receive, pulse inside one cycle.
+receive mark. From there all three sources run through pipelines of the same length up to the
+adder, which takes one stamp per cycle. Stamps therefore reach the FIFO in the order of their
+detection, and the staging keeps the order transmit, receive, pulse inside one cycle.
 
 Receive crossing
 ----------------
@@ -155,26 +157,60 @@ s           mark                         p times A(c), in two halves of     A(c)
                                          8 by 37 bits
 s + 1       ``TX_DELAY``                 (p·A(c)) >> 32 plus ``RX_DELAY``   ± A(c) >> 18 plus ``PULSE_DELAY``
                                                                             and ``PULSE_CORR``, which is used
-s + 2       T(c) plus offset             T(c) plus offset                   T(c) plus offset
+s + 2       staged, T(c) plus offset     staged, T(c) plus offset           staged, T(c) plus offset
 s + 3       normalized, written          normalized, written                normalized, written
 =========== ============================ ================================== ==================================
 
-Each ``mrl_tts_stamp_sum`` adds the 34-bit offset to the nanoseconds and fraction of T(c) in a
+The table gives the cycles of a stamp that does not wait. A stamp that waits w cycles
+enters the adder in s + 2 + w and is written in s + 3 + w. ``mrl_tts_stamp_sum`` adds the 34-bit offset to the nanoseconds and fraction of T(c) in a
 48-bit sum. In the next cycle it forms the sum with one second added and with one second taken away
 in parallel, and picks one by the sign of the sum and of the second difference. The seconds move by
 one in the same way. A coarse receive stamp passes through the multiplier with p = 0.
 
+Staging
+-------
+
+The FIFO takes one stamp per cycle, so ``mrl_tts_stamp_stage`` sits between the offsets and the
+single adder. Each source has one register that holds its time of day, offset, fine flag, number
+and enable. In cycle s + 2 the stage offers the adder the oldest stamp, taken from the registers
+first, and among stamps of one cycle the first source. A stamp that is not taken waits in its
+register, and its wait count says how old it is.
+
+A stamp waits only behind stamps of other sources that are older or of the same cycle, and each
+source offers at most one, so no stamp waits more than two cycles. A source whose register is still
+held when its next stamp arrives drops the new one, which is counted like a drop of the full FIFO.
+With the stamps of each source at least 3 cycles apart the register is always free again in time,
+which is why the specification gives that spacing. Back-to-back transmit marks alone never wait.
+
+Transmit and receive stamps of a disabled source skip the stage. Pulses always pass it, because the
+servo takes every pulse stamp from the adder. Each source's number is taken when its stamp enters
+the stage, from the enables as they will be in cycle s + 3, so a stamp dropped behind a waiting one
+still takes its number and the numbers stay in order.
+
+Sharing the adder saves two of the three copies of ``mrl_tts_stamp_sum``, which cost about 1,800
+cells each. The register of each source holds about 140 bits.
+
 FIFO
 ----
 
-``mrl_tts_stamp_fifo`` holds 16 entries of 105 bits in flops. A write gives each accepted push the
-next slot in source order, counted from the level at the start of the cycle, so a pop in the same
-cycle never makes room for a write. The first word of ``TS_POP`` is read from the oldest entry in the
-cycle of the pop, and the same cycle copies its seconds and nanoseconds into the holding registers.
-The holding registers therefore keep 78 bits, not a whole entry. A pop of an empty FIFO clears them.
+``mrl_tts_stamp_fifo`` keeps its 16 entries of 105 bits in ``mrl_ram_2p``, which builds the 1,680-bit
+array from IHP SRAM macros, and holds the oldest entry in a head register. A write goes into the head
+when the RAM is empty and no read is on its way, else into the RAM. When the head leaves on a pop, or
+is empty while the RAM holds entries, the RAM is read, and the word loads the head in the next cycle.
+The level counts the head, the word on its way and the stored entries. A write is accepted against
+the level at the start of its cycle, so a pop in the same cycle never makes room for it.
 
-The module carries a reference queue for its checks, in which entries move down on a pop and every
-push joins at the end. The queue is only simulated and proved, never built.
+The first word of ``TS_POP`` is read from the head in the cycle of the pop, and the same cycle copies
+its seconds and nanoseconds into the holding registers, 78 bits. A pop of an empty FIFO clears them.
+The head is loaded again two cycles after a pop. ``mrl_tts_csr`` gives every read a setup cycle and
+two access cycles, so pops are always at least three cycles apart, and ``a_pop_spacing`` checks this.
+
+The RAM is never read at the address written in the same cycle, because the read address only
+equals the write address when the RAM is empty, when nothing is read, or full, when nothing is
+written. The macro's undefined result of such a read is therefore never used.
+
+The module carries a reference queue and a copy of the RAM for its checks, in which entries move down
+on a pop and every write joins at the end. Both are only simulated and proved, never built.
 
 Registers
 ---------
@@ -220,6 +256,11 @@ Test                   What it checks
 ``fifo``               order across sources with three stamps in one cycle, drops, loss
                        counts, the sticky flag and its clear, both interrupts, numbering
                        across drops and for a disabled source
+``fifo_stage``         bursts of one to three transmit marks behind three stamps of one
+                       cycle, where the third waits behind the second and is dropped, three
+                       stamps of one cycle with room for 0 to 3 entries, and pops every
+                       other cycle while three stamps of one cycle meet a FIFO with one
+                       free entry, with at least one pop in a write cycle of a full FIFO
 ``regs``               reset values, read-back, unused bits, every refusal, the correction
                        used once
 ``reset_core``         12 core resets in traffic on all sources, marks in the first cycles
@@ -253,15 +294,22 @@ Proof
 -----
 
 ``formal/tts/stamp_fifo.sby`` proves by k-induction with SymbiYosys (depth 2, bitwuzla) that the FIFO
-equals the reference queue in every reachable state: the stored entries below the level in order,
-the level, the numbers, the loss counts, the flag and the holding registers. An entry is therefore
-popped whole, no entry is lost or repeated while the FIFO has room, only the pushes that find it full
-are dropped, and each drop sets the flag. It also proves that a pop of an empty FIFO clears the
+equals the reference queue in every reachable state: the head, the word read from the RAM and the
+stored entries below the level in order, the level, the loss counts, the flag and the holding
+registers. An entry is therefore popped whole, no entry is lost or repeated while the FIFO has room,
+only the writes that find it full are dropped, and each drop sets the flag. It also proves that the
+RAM is never read at the address written in the same cycle, that a pop of an empty FIFO clears the
 holding registers, that they change only on a pop, and that the first word's valid bit follows the
-level. The harness ``formal/tts/mrl_tts_stamp_fifo_env.sv`` starts from reset and leaves every input
-free, including the reset. ``formal/tts/stamp_fifo_reach.sby`` shows that a full FIFO, a cycle with
-three pushes of which some are dropped, a pop of an empty FIFO and stored entries across the pointer
-wrap are reachable.
+level. The RAM in the proof is the flop model inside ``mrl_ram_2p``, which the wrapper builds when it
+is not synthesized, and the proof ties its stored words to the copy that the FIFO keeps for its
+checks. The harness ``formal/tts/mrl_tts_stamp_fifo_env.sv`` starts from reset and leaves every
+input free, including the reset, except that pops are never in two cycles in a row, as from
+``mrl_tts_csr``. ``formal/tts/stamp_fifo_reach.sby`` shows that a full FIFO, a write and a pop in
+one cycle of a full FIFO, a pop of an empty FIFO and stored entries across the pointer wrap are
+reachable (cover, depth 24).
+
+The stage is not in the proof. Its order, its bound on the wait and its drops are checked in
+simulation by its assertions and by the ``fifo`` and ``fifo_stage`` tests.
 
 Assertions
 ----------
@@ -282,10 +330,20 @@ Property                        Meaning
 ``a_rx_product_range``          the receive sub-cycle term stays below one addend
 ``a_one_second``                one carry or borrow normalizes every stamp
 ``a_stamp_range``               the nanoseconds of a stamp are below the second length
+``a_wait_bound``                a stamp waits at most two cycles in the stage
+``a_work``                      the adder takes a stamp in every cycle that has one
 ``a_model_*``                   the FIFO equals the reference queue (entries, level, holding
-                                registers, flag, numbers, loss counts, drops)
-``a_level_range``,              the level stays within the depth and agrees with the pointers
+                                registers, flag, loss counts, drops)
+``a_level_range``,              the level stays within the depth and is the sum of the head, the
+``a_stored_range``,             word on its way and the stored entries, which agree with the
+``a_level_parts``,              pointers
 ``a_level_pointers``
+``a_head_one``,                 the head and a word on its way never coexist, and the RAM holds
+``a_head_filled``               entries only while one of them is there
+``a_ram_word``                  the word read from the RAM is the one written there
+``a_ram_no_collision``          the RAM is never read at the address written in the same cycle
+``a_pop_head``,                 a pop finds the head loaded, and pops are never in adjacent cycles
+``a_pop_spacing``
 ``a_drop_when_full``,           only a full FIFO drops, and a drop raises the flag
 ``a_drop_flags``
 ``a_empty_pop``,                an empty pop clears the holding registers, which change only on a pop
