@@ -101,7 +101,6 @@ module mrl_tts_stamp
   logic        [   SOURCES-1:0] ready_fine;
   tts_time_t                    ready_base      [SOURCES];
   logic signed [  ADJUST_W-1:0] ready_adjust    [SOURCES];
-  logic        [   SOURCES-1:0] enable_next;
   logic                         adder_valid;
   logic                         adder_fine;
   tts_time_t                    adder_base;
@@ -219,7 +218,7 @@ module mrl_tts_stamp
       .i_fine      (ready_fine),
       .i_base      (ready_base),
       .i_adjust    (ready_adjust),
-      .i_keep      (enable_next),
+      .i_keep      (enable_r),
       .o_valid     (adder_valid),
       .o_fine      (adder_fine),
       .o_base      (adder_base),
@@ -350,16 +349,6 @@ module mrl_tts_stamp
 
   assign o_rsp.rdata = refused ? '0 : rdata;
   assign o_rsp.refused = refused;
-
-  // Enables as they will be in the next cycle, when a stamp's first chance to be written comes
-  always_comb begin
-    enable_next = enable_r;
-    if (write && offset == OFFSET_CTRL) begin
-      enable_next[TS_TX]    = i_reg.wdata[CTRL_TX];
-      enable_next[TS_RX]    = i_reg.wdata[CTRL_RX];
-      enable_next[TS_PULSE] = i_reg.wdata[CTRL_PULSE];
-    end
-  end
 
   // Write the registers. A write of the correction wins over its use by a pulse in the same cycle.
   always_ff @(posedge i_clk) begin

@@ -13,7 +13,7 @@ module mrl_tts_stamp_stage
     input  logic        [ SOURCES-1:0] i_fine,
     input  tts_time_t                  i_base      [SOURCES],
     input  logic signed [ADJUST_W-1:0] i_adjust    [SOURCES],
-    // sources that keep an entry, as enabled in the next cycle
+    // sources that keep an entry
     input  logic        [ SOURCES-1:0] i_keep,
     // one stamp a cycle to the adder
     output logic                       o_valid,
