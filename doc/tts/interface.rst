@@ -493,7 +493,7 @@ x − 2 < r0 + 4 and a pulse whose first high sample is in a cycle before r0 + 4
 FIFO and sequence numbers
 -------------------------
 
-Every stamp of a source enabled in ``TS_CTRL`` (as it is in cycle s + 3) is written into a 16-entry
+Every stamp of a source enabled in ``TS_CTRL`` (as it is in cycle s + 2) is written into a 16-entry
 FIFO. The FIFO takes one stamp per cycle, in the order of the cycles s and, for stamps of one cycle
 s, in the order transmit, receive, pulse. A stamp whose turn has not come in cycle s + 3 waits in a
 register of its source, and w is the number of stamps written ahead of it after cycle s + 2. A write

@@ -184,11 +184,13 @@ which is why the specification gives that spacing. Back-to-back transmit marks a
 
 Transmit and receive stamps of a disabled source skip the stage. Pulses always pass it, because the
 servo takes every pulse stamp from the adder. Each source's number is taken when its stamp enters
-the stage, from the enables as they will be in cycle s + 3, so a stamp dropped behind a waiting one
-still takes its number and the numbers stay in order.
+the stage in cycle s + 2, so a stamp dropped behind a waiting one still takes its number and the
+numbers stay in order. The enables are read from their register in that cycle, not from a write in
+flight, because the write data comes from the APB inputs through the register port in the same
+cycle and would otherwise reach the adder.
 
-Sharing the adder saves two of the three copies of ``mrl_tts_stamp_sum``, which cost about 1,800
-cells each. The register of each source holds about 140 bits.
+Sharing the adder saves two of the three copies of ``mrl_tts_stamp_sum``, which has 1,787 cells
+(``make synth-tts``). The register of each source holds about 140 bits.
 
 FIFO
 ----
