@@ -204,15 +204,16 @@ the level at the start of its cycle, so a pop in the same cycle never makes room
 
 The first word of ``TS_POP`` is read from the head in the cycle of the pop, and the same cycle copies
 its seconds and nanoseconds into the holding registers, 78 bits. A pop of an empty FIFO clears them.
-The head is loaded again two cycles after a pop. ``mrl_tts_csr`` gives every read a setup cycle and
-two access cycles, so pops are always at least three cycles apart, and ``a_pop_spacing`` checks this.
+After a pop the head is loaded again at the end of the next cycle, so it cannot serve a pop in that
+cycle. ``mrl_tts_csr`` gives every read a setup cycle and two access cycles, so pops are always at
+least three cycles apart, and ``a_pop_spacing`` checks that no two pops are adjacent.
 
 The RAM is never read at the address written in the same cycle, because the read address only
 equals the write address when the RAM is empty, when nothing is read, or full, when nothing is
 written. The macro's undefined result of such a read is therefore never used.
 
-The module carries a reference queue and a copy of the RAM for its checks, in which entries move down
-on a pop and every write joins at the end. Both are only simulated and proved, never built.
+The module carries a reference queue for its checks, in which entries move down on a pop and every
+write joins at the end, and a copy of the RAM. Both are only simulated and proved, never built.
 
 Registers
 ---------
