@@ -190,7 +190,7 @@ flight, because the write data comes from the APB inputs through the register po
 cycle and would otherwise reach the adder.
 
 Sharing the adder saves two of the three copies of ``mrl_tts_stamp_sum``, which has 1,787 cells
-(``make synth-tts``). The register of each source holds about 140 bits.
+in ``make synth-tts``. The register of each source holds about 140 bits.
 
 FIFO
 ----
@@ -214,6 +214,27 @@ written. The macro's undefined result of such a read is therefore never used.
 
 The module carries a reference queue for its checks, in which entries move down on a pop and every
 write joins at the end, and a copy of the RAM. Both are only simulated and proved, never built.
+
+Size and timing
+---------------
+
+``make synth-tts`` (IHP SG13G2, slow corner, 125 MHz) gives the unit these cells:
+
+=========================== ======= ================
+Module                      Cells   Area (um^2)
+=========================== ======= ================
+``mrl_tts_stamp`` with FIFO 2,707   45,540
+``mrl_tts_stamp_math``      7,646   112,547
+``mrl_tts_stamp_phase``     5,052   62,723
+``mrl_tts_stamp_stage``     2,698   48,034
+``mrl_tts_stamp_sum``       1,787   21,187
+SRAM macros                 5       196,992
+=========================== ======= ================
+
+``mrl_ram_2p`` builds the FIFO from five ``RM_IHPSG13_2P_64x22_c2`` macros, of which only 16 of 64
+words are used. No setup endpoint of the unit is below the 0.8 ns margin after buffering. The data
+inputs of the macros need up to 0.51 ns more hold time than the flops that drive them give before
+layout, which the hold repair of the layout must add.
 
 Registers
 ---------
