@@ -26,6 +26,7 @@ rtl/loop/mrl_loop_bit_fifo.sv
 rtl/loop/mrl_loop_detect.sv
 rtl/loop/mrl_loop_operands.sv
 rtl/loop/mrl_loop_filter.sv
+rtl/loop/mrl_loop_shared.sv
 rtl/loop/mrl_loop_engine.sv
 rtl/loop/mrl_loop.sv
 rtl/fft/mrl_fft_delay.sv

@@ -17,7 +17,10 @@ File                      Contents
 ========================= ==========================================================================
 ``mrl_loop.sv``           Round-robin mailbox service, state RAM and its arbiter, lock flags,
                           starting rates, commit, updates, status reads
-``mrl_loop_engine.sv``    Sequencer, result registers and filter state of one dump
+``mrl_loop_engine.sv``    Sequencer, prompt normalization, ratios, state load and write-back of one
+                          dump
+``mrl_loop_shared.sv``    Multiplier, CORDIC and divider of the engine, the product sums and the
+                          CORDIC results
 ``mrl_loop_operands.sv``  Operand select of the multiplier, CORDIC and divider (combinational)
 ``mrl_loop_filter.sv``    Program and 76-bit accumulator of the loop filters and starting rates
 ``mrl_loop_detect.sv``    Lock windows, bit-sync histogram and data-bit sums (combinational)

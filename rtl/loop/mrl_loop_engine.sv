@@ -1,4 +1,4 @@
-// Loop engine datapath and sequencer
+// Loop engine sequencer
 
 module mrl_loop_engine
   import mrl_pkg::*;
@@ -56,109 +56,18 @@ module mrl_loop_engine
   logic signed [NORM_W-1:0] i2_r;
   logic signed [NORM_W-1:0] q2_r;
 
-  logic [DIV_W-1:0] power_r;
-  logic signed [DIV_W:0] lock_num_r;
-  logic signed [DIV_W:0] fll_num_r;
-  logic [DIV_W-1:0] nbp_r;
-  logic [DIV_W-1:0] wbp_r;
-  logic dot_negative_r;
-  logic signed [LOCK_SUM_W-1:0] lock_limit_r;
-  logic [LOCK_SUM_W-1:0] cn0_limit_r;
-
   logic signed [LOOP_MUL_W-1:0] lock_ratio_r;
   logic signed [LOOP_MUL_W-1:0] fll_ratio_r;
   logic [QUOTIENT_W-1:0] cn0_ratio_r;
   logic signed [LOOP_MUL_W-1:0] dll_ratio_r;
   logic div_started_r;
-
-  logic [1:0] cordic_phase_r;
-  logic cordic_all_done_r;
-  logic signed [ANGLE_W-1:0] angle_p_r;
-  logic signed [CORDIC_W-1:0] magnitude_e_r;
-  logic signed [CORDIC_W-1:0] magnitude_l_r;
-
   logic signed [LOOP_MUL_W-1:0] ep_r;
-  logic signed [LOOP_MUL_W-1:0] ef_r;
-  logic signed [LOOP_MUL_W-1:0] ec_r;
 
   logic align_r;
   logic push_r;
   logic push_sign_r;
   logic lock_lost_r;
   logic done_r;
-
-  // Shared multiplier
-  logic mul_valid;
-  loop_product_e mul_tag;
-  logic signed [LOOP_MUL_W-1:0] mul_a;
-  logic signed [LOOP_MUL_W-1:0] mul_b;
-  logic mul_busy;
-  logic mul_out_valid;
-  logic [LOOP_TAG_W-1:0] mul_out_tag;
-  logic signed [LOOP_PRODUCT_W-1:0] mul_product;
-
-  mrl_loop_mult #(
-      .WIDTH(LOOP_MUL_W),
-      .TAG_W(LOOP_TAG_W)
-  ) u_mult (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (mul_valid),
-      .i_tag    (mul_tag),
-      .i_a      (mul_a),
-      .i_b      (mul_b),
-      .o_busy   (mul_busy),
-      .o_valid  (mul_out_valid),
-      .o_tag    (mul_out_tag),
-      .o_product(mul_product)
-  );
-
-  // Shared CORDIC
-  logic cordic_start;
-  logic signed [CORDIC_W-1:0] cordic_x;
-  logic signed [CORDIC_W-1:0] cordic_y;
-  logic cordic_busy;
-  logic cordic_done;
-  logic signed [CORDIC_W-1:0] cordic_magnitude;
-  logic signed [ANGLE_W-1:0] cordic_angle;
-
-  mrl_cordic #(
-      .ITERATIONS(CORDIC_ITERATIONS),
-      .WIDTH     (CORDIC_W),
-      .ANGLE_W   (ANGLE_W)
-  ) u_cordic (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_start    (cordic_start),
-      .i_x        (cordic_x),
-      .i_y        (cordic_y),
-      .o_busy     (cordic_busy),
-      .o_done     (cordic_done),
-      .o_magnitude(cordic_magnitude),
-      .o_angle    (cordic_angle)
-  );
-
-  // Shared divider
-  logic div_start;
-  logic [DIV_W-1:0] div_dividend;
-  logic [DIV_W-1:0] div_divisor;
-  logic div_busy;
-  logic div_done;
-  logic [QUOTIENT_W-1:0] div_quotient;
-
-  mrl_divider #(
-      .WIDTH     (DIV_W),
-      .QUOTIENT_W(QUOTIENT_W)
-  ) u_divider (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_start   (div_start),
-      .i_dividend(div_dividend),
-      .i_divisor (div_divisor),
-      .o_busy    (div_busy),
-      .o_done    (div_done),
-      .o_quotient(div_quotient)
-  );
 
   // Prompt and previous prompt
   logic signed [ACC_W-1:0] prev_i_used;
@@ -184,44 +93,6 @@ module mrl_loop_engine
   assign i2_full = NORM_W'(dump_r.ip >>> norm_shift_r);
   assign q2_full = NORM_W'(dump_r.qp >>> norm_shift_r);
 
-  // Sum each product into its destination as it arrives
-  logic signed [DIV_W:0] arrival;
-  logic signed [DIV_W:0] arrival_base;
-  logic signed [DIV_W:0] arrival_sum;
-  assign arrival = (DIV_W + 1)'(mul_product);
-
-  always_comb begin
-    case (mul_out_tag)
-      P_Q2_SQ, P_I1_SQ: arrival_base = (DIV_W + 1)'(power_r);
-      P_CROSS_B: arrival_base = fll_num_r;
-      P_Q1_SQ: arrival_base = (DIV_W + 1)'(wbp_r);
-      default: arrival_base = (DIV_W + 1)'($signed(nbp_r));
-    endcase
-  end
-
-  assign arrival_sum = arrival_base + arrival;
-
-  // Magnitudes for the code discriminator
-  logic signed [CORDIC_W:0] dll_num;
-  logic [DIV_W-1:0] dll_den;
-  assign dll_num = (CORDIC_W + 1)'(magnitude_e_r) - (CORDIC_W + 1)'(magnitude_l_r);
-  assign dll_den = DIV_W'(magnitude_e_r) + DIV_W'(magnitude_l_r);
-
-  // Sign each ratio, with the data bit wiped from the frequency error
-  logic quotient_negative;
-  logic signed [LOOP_MUL_W-1:0] signed_quotient;
-
-  always_comb begin
-    case (step_r)
-      S_DIV_FLL: quotient_negative = (fll_num_r < 0) != dot_negative_r;
-      S_DIV_DLL: quotient_negative = dll_num < 0;
-      default:   quotient_negative = lock_num_r < 0;
-    endcase
-  end
-
-  assign signed_quotient = quotient_negative ? -LOOP_MUL_W'(div_quotient)
-                                             : LOOP_MUL_W'(div_quotient);
-
   // Lock windows
   logic [WINDOW_W-1:0] lock_window;
   logic [WINDOW_W-1:0] cn0_window;
@@ -233,6 +104,19 @@ module mrl_loop_engine
   logic [THRESHOLD_W-1:0] cn0_threshold;
   assign lock_threshold = state_r.carrier_lock ? i_cfg.lock_lose : i_cfg.lock_threshold;
   assign cn0_threshold  = state_r.code_lock ? i_cfg.cn0_lose : i_cfg.cn0_threshold;
+
+  // Results of the shared units
+  loop_product_e mul_tag;
+  logic mul_busy;
+  logic mul_out_valid;
+  logic signed [LOOP_PRODUCT_W-1:0] mul_product;
+  logic div_done;
+  logic [QUOTIENT_W-1:0] div_quotient;
+  logic signed [LOOP_MUL_W-1:0] signed_quotient;
+  logic cordic_all_done;
+  logic signed [ANGLE_W-1:0] angle_p;
+  logic signed [LOCK_SUM_W-1:0] lock_limit;
+  logic [LOCK_SUM_W-1:0] cn0_limit;
 
   // Run the filter and starting rates on one accumulator
   logic stream_valid;
@@ -272,51 +156,41 @@ module mrl_loop_engine
       .o_code_write   (filter_code_write)
   );
 
-  // Operands of the shared units
-  mrl_loop_operands u_operands (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_step          (step_r),
-      .i_issue         (issue_r),
-      .i_stream_valid  (stream_valid),
-      .i_stream_op     (stream_op),
-      .i_dump          (dump_r),
-      .i_profile       (profile_r),
-      .i_init_carrier  (init_carrier_r),
-      .i_carrier_step  (state_r.carrier_step),
-      .i_i1            (i1_r),
-      .i_q1            (q1_r),
-      .i_i2            (i2_r),
-      .i_q2            (q2_r),
-      .i_dll_ratio     (dll_ratio_r),
-      .i_fll_ratio     (fll_ratio_r),
-      .i_ep            (ep_r),
-      .i_ef            (ef_r),
-      .i_ec            (ec_r),
-      .i_lock_threshold(lock_threshold),
-      .i_cn0_threshold (cn0_threshold),
-      .i_lock_window   (lock_window),
-      .i_cn0_window    (cn0_window),
-      .i_cordic_done   (cordic_done),
-      .i_cordic_phase  (cordic_phase_r),
-      .i_div_started   (div_started_r),
-      .i_power         (power_r),
-      .i_lock_num      (lock_num_r),
-      .i_fll_num       (fll_num_r),
-      .i_nbp           (nbp_r),
-      .i_wbp           (wbp_r),
-      .i_dll_num       (dll_num),
-      .i_dll_den       (dll_den),
-      .o_mul_valid     (mul_valid),
-      .o_mul_tag       (mul_tag),
-      .o_mul_a         (mul_a),
-      .o_mul_b         (mul_b),
-      .o_cordic_start  (cordic_start),
-      .o_cordic_x      (cordic_x),
-      .o_cordic_y      (cordic_y),
-      .o_div_start     (div_start),
-      .o_div_dividend  (div_dividend),
-      .o_div_divisor   (div_divisor)
+  // Multiplier, CORDIC and divider with their result registers
+  mrl_loop_shared u_shared (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_step           (step_r),
+      .i_issue          (issue_r),
+      .i_stream_valid   (stream_valid),
+      .i_stream_op      (stream_op),
+      .i_dump           (dump_r),
+      .i_profile        (profile_r),
+      .i_init_carrier   (init_carrier_r),
+      .i_carrier_step   (state_r.carrier_step),
+      .i_i1             (i1_r),
+      .i_q1             (q1_r),
+      .i_i2             (i2_r),
+      .i_q2             (q2_r),
+      .i_dll_ratio      (dll_ratio_r),
+      .i_fll_ratio      (fll_ratio_r),
+      .i_ep             (ep_r),
+      .i_lock_threshold (lock_threshold),
+      .i_cn0_threshold  (cn0_threshold),
+      .i_lock_window    (lock_window),
+      .i_cn0_window     (cn0_window),
+      .i_div_started    (div_started_r),
+      .o_mul_tag        (mul_tag),
+      .o_mul_busy       (mul_busy),
+      .o_mul_valid      (mul_out_valid),
+      .o_product        (mul_product),
+      .o_div_done       (div_done),
+      .o_quotient       (div_quotient),
+      .o_signed_quotient(signed_quotient),
+      .o_cordic_done    (cordic_all_done),
+      .o_angle          (angle_p),
+      .o_lock_limit     (lock_limit),
+      .o_cn0_limit      (cn0_limit)
   );
 
   // Lock windows, bit sync and data bits
@@ -338,8 +212,8 @@ module mrl_loop_engine
       .i_profile          (dump_r.profile),
       .i_lock_ratio       (LOCK_SUM_W'(lock_ratio_r)),
       .i_cn0_ratio        (LOCK_SUM_W'(cn0_ratio_r)),
-      .i_lock_limit       (lock_limit_r),
-      .i_cn0_limit        (cn0_limit_r),
+      .i_lock_limit       (lock_limit),
+      .i_cn0_limit        (cn0_limit),
       .i_lock_window      (lock_window),
       .i_cn0_window       (cn0_window),
       .i_bitsync_threshold(i_cfg.bitsync_threshold),
@@ -350,51 +224,6 @@ module mrl_loop_engine
       .o_push_sign        (detect_push_sign),
       .o_lock_lost        (detect_lock_lost)
   );
-
-  // Store each product where it goes
-  always_ff @(posedge i_clk) begin
-    if (mul_out_valid) begin
-      case (mul_out_tag)
-        P_I2_SQ: power_r <= DIV_W'(arrival);
-        P_Q2_SQ: power_r <= DIV_W'(arrival_sum);
-        P_LOCK_NUM: lock_num_r <= arrival;
-        P_CROSS_A: fll_num_r <= arrival;
-        P_CROSS_B: fll_num_r <= arrival_sum;
-        P_DOT_A: nbp_r <= DIV_W'(arrival);
-        P_DOT_B: dot_negative_r <= arrival_sum < 0;
-        P_I1_SQ: wbp_r <= DIV_W'(arrival_sum);
-        P_Q1_SQ: wbp_r <= DIV_W'(arrival_sum);
-        P_NB_I: nbp_r <= DIV_W'(arrival);
-        P_NB_Q: nbp_r <= DIV_W'(arrival_sum);
-        P_EC: ec_r <= LOOP_MUL_W'(mul_product >>> QUOTIENT_FRAC_W);
-        P_EF: ef_r <= LOOP_MUL_W'(mul_product >>> 16);
-        P_LOCK_THR: lock_limit_r <= LOCK_SUM_W'(mul_product);
-        P_CN0_THR: cn0_limit_r <= LOCK_SUM_W'(mul_product);
-        default: ;
-      endcase
-    end
-  end
-
-  // CORDIC results
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cordic_phase_r <= '0;
-      cordic_all_done_r <= 1'b0;
-    end else if (step_r == S_NORMALIZE) begin
-      cordic_phase_r <= '0;
-      cordic_all_done_r <= 1'b0;
-    end else if (cordic_done) begin
-      case (cordic_phase_r)
-        2'd0: angle_p_r <= cordic_angle;
-        2'd1: magnitude_e_r <= cordic_magnitude;
-        default: begin
-          magnitude_l_r <= cordic_magnitude;
-          cordic_all_done_r <= 1'b1;
-        end
-      endcase
-      cordic_phase_r <= cordic_phase_r + 1'b1;
-    end
-  end
 
   // Read the state words at the start of a service and write them back after its commit
   state_image_t image;
@@ -555,7 +384,7 @@ module mrl_loop_engine
           end
         end
         S_CORDIC_WAIT: begin
-          if (cordic_all_done_r) begin
+          if (cordic_all_done) begin
             step_r <= S_DIV_DLL;
           end
         end
@@ -581,7 +410,7 @@ module mrl_loop_engine
           end
         end
         S_ERRORS: begin
-          ep_r   <= LOOP_MUL_W'((angle_p_r + ANGLE_W'(8)) >>> 4);
+          ep_r   <= LOOP_MUL_W'((angle_p + ANGLE_W'(8)) >>> 4);
           tick_r <= '0;
           step_r <= S_FILTER;
         end
@@ -663,10 +492,6 @@ module mrl_loop_engine
   // Engine checks
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> step_r == S_IDLE);
-  a_divider_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
-  a_cordic_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cordic_start |-> !cordic_busy);
   a_store_after_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     step_r == S_DECIDE && i_commit |=> step_r == S_STORE);
