@@ -64,5 +64,7 @@ rtl/csr/mrl_csr_meas.sv
 rtl/csr/mrl_csr_loop.sv
 rtl/csr/mrl_csr_acq.sv
 rtl/csr/mrl_csr_ffe.sv
+rtl/csr/mrl_csr_event.sv
+rtl/csr/mrl_csr_channel.sv
 rtl/csr/mrl_csr.sv
 rtl/top/mrl_top.sv

@@ -1,11 +1,11 @@
 Register block
 ==============
 
-``mrl_csr`` is the APB4 slave of ``mrl_top``. It decodes the 4 KiB map, holds the global, front end,
-event and channel registers itself, and hands the other regions to sub-blocks that share one simple
-register port. It also contains the measurement FIFO with its record copy and the event FIFO. The
-registers, FIFOs and interrupt rules are given in the interface specification. This section
-describes how the block is built.
+``mrl_csr`` is the APB4 slave of ``mrl_top``. It decodes the 4 KiB map, holds the global and front
+end registers and the channel flags itself, and hands the other regions to sub-blocks that share one
+simple register port. The event FIFO and the channel command registers sit in two modules of their
+own inside the local region. The registers, FIFOs and interrupt rules are given in the interface
+specification. This section describes how the block is built.
 
 Structure
 ---------
@@ -13,8 +13,11 @@ Structure
 ==================== ====================== ================================================
 Module               Region                 Contents
 ==================== ====================== ================================================
-``mrl_csr``          0x000 to 0x2FF         APB decode, interrupts, front end, event FIFO,
-                                            channel staging, command issue, channel status
+``mrl_csr``          0x000 to 0x2FF         APB decode, interrupts, front end, late start and
+                                            lock-lost flags
+``mrl_csr_event``    0x180 to 0x19F         event FIFO
+``mrl_csr_channel``  0x200 to 0x27F         channel staging, command issue, busy flags and
+                                            channel status (not 0x228 and 0x22C)
 ``mrl_time``         0x100 to 0x17F         time registers (placed in the time unit)
 ``mrl_csr_meas``     0x300 to 0x3FF         measurement FIFO, record copy, flush
 ``mrl_csr_loop``     0x400 to 0x7FF         loop profiles and settings, data-bit FIFO window,
@@ -32,6 +35,13 @@ in which ``i_reg_sel`` and ``o_reg_ready`` are both high and ``o_reg_error`` is 
 access therefore changes nothing. A block may hold ``o_reg_ready`` low for as many cycles as its read
 needs (a fixed latency for a status read, for example). ``mrl_csr`` removes sub-word writes before
 any block sees them, and ``o_pready`` is gated with ``i_rst_n`` so no transfer completes in reset.
+
+The two local modules have no ready or error of their own, because local registers never wait.
+They see the local write and read strobes, which are already free of refusals, with the address and
+write data. Each returns its read data (zero outside its registers) and tells ``mrl_csr`` whether it
+knows the address and whether that register is read-only. ``mrl_csr_channel`` also reports a
+``CMD_ISSUE`` write whose command would be refused, so that ``mrl_csr`` refuses the transfer before
+the strobe is formed.
 
 APB timing
 ----------

@@ -93,8 +93,6 @@ module mrl_csr
   localparam logic [31:0] ID_VALUE = 32'h4D52_4C47;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam int INT_W = 15;
-  localparam int EVENT_DEPTH = 8;
-  localparam int EVENT_PTR_W = 4;
 
   // Interrupt bits
   localparam int INT_ACQ_DONE = 0;
@@ -123,114 +121,80 @@ module mrl_csr
   localparam logic [11:0] ADDR_FE_CONFIG = 12'h040;
   localparam logic [11:0] ADDR_FE_IF_STEP = 12'h044;
   localparam logic [11:0] ADDR_FE_OVERRUN_COUNT = 12'h048;
-  localparam logic [11:0] ADDR_EVENT_POP = 12'h180;
-  localparam logic [11:0] ADDR_EVENT_STAMP_LO = 12'h184;
-  localparam logic [11:0] ADDR_EVENT_STAMP_HI = 12'h188;
-  localparam logic [11:0] ADDR_EVENT_LEVEL = 12'h18C;
-  localparam logic [11:0] ADDR_EVENT_CONTROL = 12'h190;
-  localparam logic [11:0] ADDR_EVENT_MERGED = 12'h194;
-  localparam logic [11:0] ADDR_EVENT_DROPPED = 12'h198;
-  localparam logic [11:0] ADDR_CMD_SEED = 12'h200;
-  localparam logic [11:0] ADDR_CMD_START_LO = 12'h204;
-  localparam logic [11:0] ADDR_CMD_START_HI = 12'h208;
-  localparam logic [11:0] ADDR_CMD_CODE_PHASE = 12'h20C;
-  localparam logic [11:0] ADDR_CMD_CODE_STEP = 12'h210;
-  localparam logic [11:0] ADDR_CMD_CARRIER_STEP = 12'h214;
-  localparam logic [11:0] ADDR_CMD_CARRIER_PHASE = 12'h218;
-  localparam logic [11:0] ADDR_CMD_CONFIG = 12'h21C;
-  localparam logic [11:0] ADDR_CMD_ISSUE = 12'h220;
-  localparam logic [11:0] ADDR_CH_BUSY = 12'h224;
   localparam logic [11:0] ADDR_CH_LATE_START = 12'h228;
   localparam logic [11:0] ADDR_CH_LOCK_LOST = 12'h22C;
-  localparam logic [11:0] ADDR_CH_STATUS_FIRST = 12'h240;
-  localparam logic [11:0] ADDR_CH_STATUS_LAST = 12'h27C;
 
   // Access decode
-  logic                             access;
-  logic                             unit_access;
-  logic          [            11:0] address;
-  logic          [            11:0] address_r;
-  logic                             bad_strobe;
-  logic                             region_time;
-  logic                             region_meas;
-  logic                             region_loop;
-  logic                             region_acq;
-  logic                             region_ffe;
-  logic                             region_local;
-  logic                             local_known;
-  logic                             local_read_only;
-  logic                             local_refused;
-  logic                             local_write;
-  logic                             local_read;
-  logic          [            31:0] local_rdata;
-  logic                             meas_sel;
-  logic                             loop_sel;
-  logic                             acq_sel;
-  logic                             ffe_sel;
-  logic          [            31:0] meas_rdata;
-  logic                             meas_ready;
-  logic                             meas_error;
-  logic          [            31:0] loop_rdata;
-  logic                             loop_ready;
-  logic                             loop_error;
-  logic          [            31:0] acq_rdata;
-  logic                             acq_ready;
-  logic                             acq_error;
-  logic          [            31:0] ffe_rdata;
-  logic                             ffe_ready;
-  logic                             ffe_error;
-  logic                             block_ready;
-  logic                             block_error;
-  logic          [            31:0] block_rdata;
-  logic                             read_complete;
-  logic                             read_held_r;
-  logic                             read_error_r;
-  logic          [            31:0] read_data_r;
+  logic                          access;
+  logic                          unit_access;
+  logic       [            11:0] address;
+  logic       [            11:0] address_r;
+  logic                          bad_strobe;
+  logic                          region_time;
+  logic                          region_meas;
+  logic                          region_loop;
+  logic                          region_acq;
+  logic                          region_ffe;
+  logic                          region_local;
+  logic                          local_known;
+  logic                          local_read_only;
+  logic                          local_refused;
+  logic                          local_write;
+  logic                          local_read;
+  logic       [            31:0] local_rdata;
+  logic                          meas_sel;
+  logic                          loop_sel;
+  logic                          acq_sel;
+  logic                          ffe_sel;
+  logic       [            31:0] meas_rdata;
+  logic                          meas_ready;
+  logic                          meas_error;
+  logic       [            31:0] loop_rdata;
+  logic                          loop_ready;
+  logic                          loop_error;
+  logic       [            31:0] acq_rdata;
+  logic                          acq_ready;
+  logic                          acq_error;
+  logic       [            31:0] ffe_rdata;
+  logic                          ffe_ready;
+  logic                          ffe_error;
+  logic                          block_ready;
+  logic                          block_error;
+  logic       [            31:0] block_rdata;
+  logic                          read_complete;
+  logic                          read_held_r;
+  logic                          read_error_r;
+  logic       [            31:0] read_data_r;
 
   // Global and front end state
-  logic          [            31:0] scratch_r;
-  logic          [       INT_W-1:0] int_status_r;
-  logic          [       INT_W-1:0] int_enable_r;
-  logic          [       INT_W-1:0] int_set;
-  fe_cfg_t                          fe_cfg_r;
-  logic          [            31:0] overrun_count_r;
+  logic       [            31:0] scratch_r;
+  logic       [       INT_W-1:0] int_status_r;
+  logic       [       INT_W-1:0] int_enable_r;
+  logic       [       INT_W-1:0] int_set;
+  fe_cfg_t                       fe_cfg_r;
+  logic       [            31:0] overrun_count_r;
 
-  // Channel staging
-  logic          [   G2_SEED_W-1:0] cmd_seed_r;
-  sample_index_t                    cmd_start_r;
-  logic          [       NCO_W-1:0] cmd_code_phase_r;
-  logic          [       NCO_W-1:0] cmd_code_step_r;
-  logic          [       NCO_W-1:0] cmd_carrier_step_r;
-  logic          [       NCO_W-1:0] cmd_carrier_phase_r;
-  logic          [             9:0] cmd_config_r;
-  logic          [NUM_CHANNELS-1:0] late_start_r;
-  logic          [NUM_CHANNELS-1:0] lock_lost_r;
-  channel_t                         issue_channel;
-  logic          [             2:0] issue_op;
-  logic                             issue_refused;
-  logic                             start_init_valid;
-  loop_init_t                       start_init;
-  logic                             loop_init_busy;
-  channel_t                         status_channel;
-  logic          [            31:0] status_word;
+  // Channel flags and commands
+  logic       [NUM_CHANNELS-1:0] late_start_r;
+  logic       [NUM_CHANNELS-1:0] lock_lost_r;
+  logic                          command_refused;
+  logic                          start_init_valid;
+  loop_init_t                    start_init;
+  logic                          loop_init_busy;
+  logic                          channel_known;
+  logic                          channel_read_only;
+  logic       [            31:0] channel_rdata;
 
   // Event FIFO
-  cycle_t                           event_stamp_mem_r   [EVENT_DEPTH];
-  logic          [             7:0] event_merged_mem_r  [EVENT_DEPTH];
-  logic          [ EVENT_PTR_W-1:0] event_write_ptr_r;
-  logic          [ EVENT_PTR_W-1:0] event_read_ptr_r;
-  cycle_t                           event_stamp_r;
-  logic          [            31:0] event_stamp_hold_r;
-  logic          [             3:0] event_threshold_r;
-  logic          [            31:0] event_merge_count_r;
-  logic          [            31:0] event_drop_count_r;
-  logic          [ EVENT_PTR_W-1:0] event_level;
-  logic                             event_full;
-  logic                             event_store;
-  logic                             event_pop;
-  logic                             meas_level_hit;
-  logic                             bit_level_hit;
-  logic                             record_done;
+  logic                          event_known;
+  logic                          event_read_only;
+  logic       [            31:0] event_rdata;
+  logic                          event_store;
+  logic                          event_overflow;
+  logic                          event_level_hit;
+  logic                          meas_level_hit;
+  logic                          bit_level_hit;
+  logic                          record_done;
 
   // Capture the address in the setup phase
   // The register has no reset because every access phase follows a setup phase that loads it.
@@ -261,48 +225,26 @@ module mrl_csr
   assign o_time_addr = address;
   assign o_time_wdata = i_pwdata;
 
-  // Classify the local registers
+  // Classify the local registers, with the event and channel blocks classifying their own
+  logic own_known;
+  logic own_read_only;
+
   always_comb begin
-    local_known = 1'b1;
-    local_read_only = 1'b0;
-    if (address >= ADDR_CH_STATUS_FIRST && address <= ADDR_CH_STATUS_LAST) begin
-      local_read_only = 1'b1;
-    end else begin
-      case (address)
-        ADDR_ID, ADDR_VERSION, ADDR_INT_PENDING, ADDR_FE_OVERRUN_COUNT, ADDR_EVENT_POP,
-            ADDR_EVENT_STAMP_LO, ADDR_EVENT_STAMP_HI, ADDR_EVENT_LEVEL, ADDR_EVENT_MERGED,
-            ADDR_EVENT_DROPPED, ADDR_CH_BUSY:
-        local_read_only = 1'b1;
-        ADDR_SCRATCH, ADDR_INT_STATUS, ADDR_INT_ENABLE, ADDR_FE_CONFIG, ADDR_FE_IF_STEP,
-            ADDR_EVENT_CONTROL, ADDR_CMD_SEED, ADDR_CMD_START_LO, ADDR_CMD_START_HI,
-            ADDR_CMD_CODE_PHASE, ADDR_CMD_CODE_STEP, ADDR_CMD_CARRIER_STEP, ADDR_CMD_CARRIER_PHASE,
-            ADDR_CMD_CONFIG, ADDR_CMD_ISSUE, ADDR_CH_LATE_START, ADDR_CH_LOCK_LOST:
-        ;
-        default: local_known = 1'b0;
-      endcase
-    end
+    own_known = 1'b1;
+    own_read_only = 1'b0;
+    case (address)
+      ADDR_ID, ADDR_VERSION, ADDR_INT_PENDING, ADDR_FE_OVERRUN_COUNT: own_read_only = 1'b1;
+      ADDR_SCRATCH, ADDR_INT_STATUS, ADDR_INT_ENABLE, ADDR_FE_CONFIG, ADDR_FE_IF_STEP,
+          ADDR_CH_LATE_START, ADDR_CH_LOCK_LOST:
+      ;
+      default: own_known = 1'b0;
+    endcase
   end
 
-  // Judge a channel command
-  assign issue_channel = channel_t'(i_pwdata[3:0]);
-  assign issue_op = i_pwdata[10:8];
-  always_comb begin
-    issue_refused = 1'b0;
-    if (issue_op == CMD_NONE || issue_op > CMD_SPACING) begin
-      issue_refused = 1'b1;
-    end else if (issue_op != CMD_IDLE && i_cmd_busy[issue_channel]) begin
-      issue_refused = 1'b1;
-    end else if (issue_op == CMD_START && i_ch_status[issue_channel].mode != MODE_IDLE) begin
-      issue_refused = 1'b1;
-    end else if (issue_op != CMD_IDLE && i_ffe_ch_status[issue_channel].state != FFE_IDLE) begin
-      issue_refused = 1'b1;
-    end else if (issue_op == CMD_START && loop_init_busy) begin
-      issue_refused = 1'b1;
-    end
-  end
-
+  assign local_known = own_known || event_known || channel_known;
+  assign local_read_only = own_read_only || event_read_only || channel_read_only;
   assign local_refused = !local_known || bad_strobe || (i_pwrite && local_read_only) ||
-      (i_pwrite && address == ADDR_CMD_ISSUE && issue_refused);
+      (i_pwrite && command_refused);
   assign local_write = unit_access && region_local && i_pwrite && !local_refused;
   assign local_read = unit_access && region_local && !i_pwrite && !local_refused;
 
@@ -367,33 +309,52 @@ module mrl_csr
     end
   end
 
-  assign o_pready = access && (i_pwrite ? block_ready : read_held_r);
+  assign o_pready  = access && (i_pwrite ? block_ready : read_held_r);
   assign o_pslverr = o_pready && (i_pwrite ? block_error : read_error_r);
-  assign o_prdata = read_data_r;
+  assign o_prdata  = read_data_r;
 
-  // Send the channel command
-  assign o_cmd_valid = local_write && address == ADDR_CMD_ISSUE;
-  always_comb begin
-    o_cmd.op = ch_cmd_op_e'(issue_op);
-    o_cmd.channel = issue_channel;
-    o_cmd.tag_valid = 1'b0;
-    o_cmd.tag = '0;
-    o_cmd.mode = ch_mode_e'(cmd_config_r[1:0]);
-    o_cmd.g2_seed = cmd_seed_r;
-    o_cmd.start_index = cmd_start_r;
-    o_cmd.code_phase = cmd_code_phase_r;
-    o_cmd.code_step = cmd_code_step_r;
-    o_cmd.carrier_step = cmd_carrier_step_r;
-    o_cmd.carrier_phase = cmd_carrier_phase_r;
-    o_cmd.spacing = spacing_e'(cmd_config_r[5:4]);
-    o_cmd.profile = cmd_config_r[9:8];
-  end
+  // Event FIFO
+  mrl_csr_event u_event (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_event_push  (i_event_push),
+      .i_event_stamp (i_event_stamp),
+      .i_event_merged(i_event_merged),
+      .i_event_merge (i_event_merge),
+      .i_write       (local_write),
+      .i_read        (local_read),
+      .i_addr        (address),
+      .i_wdata       (i_pwdata),
+      .o_known       (event_known),
+      .o_read_only   (event_read_only),
+      .o_rdata       (event_rdata),
+      .o_store       (event_store),
+      .o_overflow    (event_overflow),
+      .o_level_hit   (event_level_hit)
+  );
+
+  // Channel command staging, issue and status
+  mrl_csr_channel u_channel (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_write          (local_write),
+      .i_addr           (address),
+      .i_wdata          (i_pwdata),
+      .o_known          (channel_known),
+      .o_read_only      (channel_read_only),
+      .o_command_refused(command_refused),
+      .o_rdata          (channel_rdata),
+      .o_cmd_valid      (o_cmd_valid),
+      .o_cmd            (o_cmd),
+      .i_cmd_busy       (i_cmd_busy),
+      .i_ch_status      (i_ch_status),
+      .i_code_lock      (i_code_lock),
+      .i_carrier_lock   (i_carrier_lock),
+      .i_ffe_ch_status  (i_ffe_ch_status),
+      .i_init_busy      (loop_init_busy)
+  );
 
   // Collect interrupt sources
-  assign event_level = event_write_ptr_r - event_read_ptr_r;
-  assign event_full  = event_level == EVENT_PTR_W'(EVENT_DEPTH);
-  assign event_store = i_event_push && !event_full;
-
   always_comb begin
     int_set = '0;
     int_set[INT_ACQ_DONE] = i_acq_done;
@@ -402,18 +363,18 @@ module mrl_csr
     int_set[INT_LOCK_LOST] = |i_lock_lost;
     int_set[INT_EPOCH_READY] = record_done;
     int_set[INT_MEAS_LEVEL] = meas_level_hit;
-    int_set[INT_EVENT_LEVEL] = event_threshold_r != '0 && event_level >= event_threshold_r;
+    int_set[INT_EVENT_LEVEL] = event_level_hit;
     int_set[INT_BIT_LEVEL] = bit_level_hit;
     int_set[INT_PPS] = i_pps_edge;
     int_set[INT_EVENT] = event_store;
     int_set[INT_EPOCH_DROPPED] = i_epoch_dropped;
-    int_set[INT_EVENT_OVERFLOW] = i_event_push && event_full;
+    int_set[INT_EVENT_OVERFLOW] = event_overflow;
     int_set[INT_BIT_OVERFLOW] = i_bit_overflow;
     int_set[INT_LATE_START] = |i_late_start;
     int_set[INT_SAMPLE_OVERRUN] = i_overrun;
   end
 
-  // Hold global, front end and channel registers
+  // Hold global, front end and channel flag registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scratch_r <= '0;
@@ -421,13 +382,6 @@ module mrl_csr
       int_enable_r <= '0;
       fe_cfg_r <= '0;
       overrun_count_r <= '0;
-      cmd_seed_r <= '0;
-      cmd_start_r <= '0;
-      cmd_code_phase_r <= '0;
-      cmd_code_step_r <= CODE_STEP_NOMINAL;
-      cmd_carrier_step_r <= '0;
-      cmd_carrier_phase_r <= '0;
-      cmd_config_r <= '0;
       late_start_r <= '0;
       lock_lost_r <= '0;
     end else begin
@@ -448,15 +402,6 @@ module mrl_csr
           ADDR_INT_ENABLE: int_enable_r <= i_pwdata[INT_W-1:0];
           ADDR_FE_CONFIG: fe_cfg_r.format <= sample_format_e'(i_pwdata[0]);
           ADDR_FE_IF_STEP: fe_cfg_r.if_step <= i_pwdata;
-          ADDR_CMD_SEED: cmd_seed_r <= i_pwdata[G2_SEED_W-1:0];
-          ADDR_CMD_START_LO: cmd_start_r[31:0] <= i_pwdata;
-          ADDR_CMD_START_HI: cmd_start_r[63:32] <= i_pwdata;
-          ADDR_CMD_CODE_PHASE: cmd_code_phase_r <= i_pwdata;
-          ADDR_CMD_CODE_STEP: cmd_code_step_r <= i_pwdata;
-          ADDR_CMD_CARRIER_STEP: cmd_carrier_step_r <= i_pwdata;
-          ADDR_CMD_CARRIER_PHASE: cmd_carrier_phase_r <= i_pwdata;
-          ADDR_CMD_CONFIG:
-          cmd_config_r <= {i_pwdata[9:8], 2'b00, i_pwdata[5:4], 2'b00, i_pwdata[1:0]};
           default: ;
         endcase
       end
@@ -466,112 +411,27 @@ module mrl_csr
   assign o_fe_cfg = fe_cfg_r;
   assign o_irq = i_rst_n && |(int_status_r & int_enable_r);
 
-  // Run the event FIFO
-  assign event_pop = local_read && address == ADDR_EVENT_POP && event_level != '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      event_write_ptr_r <= '0;
-      event_read_ptr_r <= '0;
-      event_stamp_r <= '0;
-      event_stamp_hold_r <= '0;
-      event_threshold_r <= '0;
-      event_merge_count_r <= '0;
-      event_drop_count_r <= '0;
-    end else begin
-      if (event_store) begin
-        event_write_ptr_r <= event_write_ptr_r + 1'b1;
-      end
-      if (i_event_merge) begin
-        event_merge_count_r <= event_merge_count_r + 1'b1;
-      end
-      if (i_event_push && event_full) begin
-        event_drop_count_r <= event_drop_count_r + 1'b1;
-      end
-
-      if (event_pop) begin
-        event_read_ptr_r <= event_read_ptr_r + 1'b1;
-        event_stamp_r <= event_stamp_mem_r[event_read_ptr_r[EVENT_PTR_W-2:0]];
-      end
-      if (local_read && address == ADDR_EVENT_STAMP_LO) begin
-        event_stamp_hold_r <= event_stamp_r[63:32];
-      end
-
-      if (local_write && address == ADDR_EVENT_CONTROL) begin
-        event_threshold_r <= i_pwdata[3:0];
-        if (i_pwdata[8]) begin
-          event_read_ptr_r <= event_write_ptr_r;
-        end
-      end
-    end
-  end
-
-  // Store event entries without reset, the pointers guard them
-  always_ff @(posedge i_clk) begin
-    if (event_store) begin
-      event_stamp_mem_r[event_write_ptr_r[EVENT_PTR_W-2:0]]  <= i_event_stamp;
-      event_merged_mem_r[event_write_ptr_r[EVENT_PTR_W-2:0]] <= i_event_merged;
-    end
-  end
-
-  // Assemble channel status
-  assign status_channel = channel_t'(address[5:2]);
-  assign status_word = {
-    4'h0,
-    i_ch_status[status_channel].tag,
-    5'h0,
-    i_cmd_busy[status_channel],
-    i_carrier_lock[status_channel],
-    i_code_lock[status_channel],
-    i_ch_status[status_channel].spacing,
-    i_ch_status[status_channel].profile,
-    1'b0,
-    i_ch_status[status_channel].bit_synced,
-    i_ch_status[status_channel].mode
-  };
-
   // Read the local registers
+  logic [31:0] own_rdata;
+
   always_comb begin
-    local_rdata = '0;
-    if (address >= ADDR_CH_STATUS_FIRST && address <= ADDR_CH_STATUS_LAST) begin
-      local_rdata = status_word;
-    end else begin
-      case (address)
-        ADDR_ID:                local_rdata = ID_VALUE;
-        ADDR_VERSION:           local_rdata = VERSION_VALUE;
-        ADDR_SCRATCH:           local_rdata = scratch_r;
-        ADDR_INT_STATUS:        local_rdata = 32'(int_status_r);
-        ADDR_INT_ENABLE:        local_rdata = 32'(int_enable_r);
-        ADDR_INT_PENDING:       local_rdata = 32'(int_status_r & int_enable_r);
-        ADDR_FE_CONFIG:         local_rdata = {31'h0, fe_cfg_r.format};
-        ADDR_FE_IF_STEP:        local_rdata = fe_cfg_r.if_step;
-        ADDR_FE_OVERRUN_COUNT:  local_rdata = overrun_count_r;
-        ADDR_EVENT_POP: begin
-          if (event_level != '0) begin
-            local_rdata = {1'b1, 23'h0, event_merged_mem_r[event_read_ptr_r[EVENT_PTR_W-2:0]]};
-          end
-        end
-        ADDR_EVENT_STAMP_LO:    local_rdata = event_stamp_r[31:0];
-        ADDR_EVENT_STAMP_HI:    local_rdata = event_stamp_hold_r;
-        ADDR_EVENT_LEVEL:       local_rdata = 32'(event_level);
-        ADDR_EVENT_CONTROL:     local_rdata = {28'h0, event_threshold_r};
-        ADDR_EVENT_MERGED:      local_rdata = event_merge_count_r;
-        ADDR_EVENT_DROPPED:     local_rdata = event_drop_count_r;
-        ADDR_CMD_SEED:          local_rdata = {22'h0, cmd_seed_r};
-        ADDR_CMD_START_LO:      local_rdata = cmd_start_r[31:0];
-        ADDR_CMD_START_HI:      local_rdata = cmd_start_r[63:32];
-        ADDR_CMD_CODE_PHASE:    local_rdata = cmd_code_phase_r;
-        ADDR_CMD_CODE_STEP:     local_rdata = cmd_code_step_r;
-        ADDR_CMD_CARRIER_STEP:  local_rdata = cmd_carrier_step_r;
-        ADDR_CMD_CARRIER_PHASE: local_rdata = cmd_carrier_phase_r;
-        ADDR_CMD_CONFIG:        local_rdata = {22'h0, cmd_config_r};
-        ADDR_CH_BUSY:           local_rdata = 32'(i_cmd_busy);
-        ADDR_CH_LATE_START:     local_rdata = 32'(late_start_r);
-        ADDR_CH_LOCK_LOST:      local_rdata = 32'(lock_lost_r);
-        default:                local_rdata = '0;
-      endcase
-    end
+    case (address)
+      ADDR_ID:               own_rdata = ID_VALUE;
+      ADDR_VERSION:          own_rdata = VERSION_VALUE;
+      ADDR_SCRATCH:          own_rdata = scratch_r;
+      ADDR_INT_STATUS:       own_rdata = 32'(int_status_r);
+      ADDR_INT_ENABLE:       own_rdata = 32'(int_enable_r);
+      ADDR_INT_PENDING:      own_rdata = 32'(int_status_r & int_enable_r);
+      ADDR_FE_CONFIG:        own_rdata = {31'h0, fe_cfg_r.format};
+      ADDR_FE_IF_STEP:       own_rdata = fe_cfg_r.if_step;
+      ADDR_FE_OVERRUN_COUNT: own_rdata = overrun_count_r;
+      ADDR_CH_LATE_START:    own_rdata = 32'(late_start_r);
+      ADDR_CH_LOCK_LOST:     own_rdata = 32'(lock_lost_r);
+      default:               own_rdata = '0;
+    endcase
   end
+
+  assign local_rdata = own_rdata | event_rdata | channel_rdata;
 
   // Measurement FIFO
   mrl_csr_meas u_meas (
@@ -600,10 +460,10 @@ module mrl_csr
   // Send a TRACK start its init for the run it opens
   assign start_init_valid = o_cmd_valid && o_cmd.op == CMD_START && o_cmd.mode == MODE_TRACK;
   always_comb begin
-    start_init.channel = issue_channel;
-    start_init.tag = i_ch_status[issue_channel].tag + 1'b1;
-    start_init.carrier_step = cmd_carrier_step_r;
-    start_init.code_step = cmd_code_step_r;
+    start_init.channel = o_cmd.channel;
+    start_init.tag = i_ch_status[o_cmd.channel].tag + 1'b1;
+    start_init.carrier_step = o_cmd.carrier_step;
+    start_init.code_step = o_cmd.code_step;
   end
 
   // Loop region
@@ -723,18 +583,7 @@ module mrl_csr
   endproperty
   assert property (p_read_data_held);
 
-  // Event FIFO and command rules
-  property p_event_level;
-    @(posedge i_clk) disable iff (!i_rst_n) event_level <= EVENT_PTR_W'(EVENT_DEPTH);
-  endproperty
-  assert property (p_event_level);
-
-  property p_command_slot_free;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      o_cmd_valid && o_cmd.op != CMD_IDLE |-> !i_cmd_busy[o_cmd.channel];
-  endproperty
-  assert property (p_command_slot_free);
-
+  // Interrupt rule
   property p_irq_off_in_reset;
     @(posedge i_clk) !i_rst_n |-> !o_irq && !o_pready;
   endproperty
