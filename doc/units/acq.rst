@@ -17,9 +17,13 @@ Module                   Function
 ======================== ==================================================================
 ``mrl_acq``              Top level, the two ``mrl_fft`` engines, tag queues and drain control
 ``mrl_acq_ctrl``         Search sequencer: capture and read lock, job issue, phase 2, status
+``mrl_acq_plan``         Search settings, cell grid, PRN walk, cell frequencies and job tags
 ``mrl_acq_capture``      Capture start index, long-integration captures and code drift
+``mrl_acq_judge``        Decision side of the sequencer: decisions, candidates, check, table ports
 ``mrl_acq_decide``       Cell decisions: best cell, ratio test, table write, drain count
-``mrl_acq_xcorr``        Cross-correlation check: strong PRNs, replica cells, leak decisions
+``mrl_acq_xcorr``        Cross-correlation check: strong PRNs, guard scan, walk and leak cells
+``mrl_acq_xcorr_line``   Replica frequency of a leak cell, toward the nearest line
+``mrl_acq_xcorr_decide`` Leak cell queue, leak decisions, moves and table writes of the check
 ``mrl_acq_leak``         Exact leak compare of the check
 ``mrl_acq_cand``         Candidate list of phase 1 and its SRAM
 ``mrl_acq_feed``         Snapshot reads, carrier wipe and fold, code replica, forward input
@@ -124,7 +128,9 @@ final sums of its last block, and ``mrl_acq_decide`` keeps the floor of every en
 32 registers of 32 bits.
 
 The check is a separate sequencer, ``mrl_acq_xcorr``, that takes over the job port and the table
-ports while ``mrl_acq_ctrl`` waits in its check state. It runs these steps.
+ports while ``mrl_acq_ctrl`` waits in its check state. ``mrl_acq_judge`` holds the check beside the
+cell decisions and the candidate list and switches the table ports to it. The check runs these
+steps.
 
 1. A scan of the table finds q1 and q2.
 2. A second scan reads every valid entry and word 0 of its candidates 1 to 3 (peak, exponent and
@@ -155,10 +161,10 @@ product needs it, forms the three mantissa products and the two margin products 
 one 40-bit adder, and then subtracts the left side from the sum of the two right-side terms one bit
 a cycle, least significant bit first, over 136 bits, because the largest exponent sum is 94. It
 reads its inputs while it works, so they must hold until it is done, and an assertion in
-``mrl_acq_xcorr`` checks that no new leak cell arrives before then. A marker decides its PRN. The
-first examined candidate that is not a leak either leaves the entry as it is, or moves it (four RAM
-words are read, and each is laid over the entry's fields as it arrives), or clears ``detected``. A
-move of q2 changes the entry that later PRNs are checked against, so the walk holds every PRN after
+``mrl_acq_xcorr_decide`` checks that no new leak cell arrives before then. A marker decides its
+PRN. The first examined candidate that is not a leak either leaves the entry as it is, or moves it
+(four RAM words are read, and each is laid over the entry's fields as it arrives), or clears
+``detected``. A move of q2 changes the entry that later PRNs are checked against, so the walk holds every PRN after
 q2 until the marker of q2 has been decided.
 
 Result table

@@ -21,8 +21,12 @@ rtl/acq/mrl_acq_power.sv
 rtl/acq/mrl_acq_results.sv
 rtl/acq/mrl_acq_cand.sv
 rtl/acq/mrl_acq_leak.sv
+rtl/acq/mrl_acq_xcorr_line.sv
+rtl/acq/mrl_acq_xcorr_decide.sv
 rtl/acq/mrl_acq_xcorr.sv
 rtl/acq/mrl_acq_capture.sv
 rtl/acq/mrl_acq_decide.sv
+rtl/acq/mrl_acq_plan.sv
+rtl/acq/mrl_acq_judge.sv
 rtl/acq/mrl_acq_ctrl.sv
 rtl/acq/mrl_acq.sv

@@ -1,4 +1,4 @@
-// Acquisition sequencer and decisions
+// Acquisition sequencer
 
 module mrl_acq_ctrl
   import mrl_pkg::*;
@@ -62,8 +62,6 @@ module mrl_acq_ctrl
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int REFINE_CELLS = 4;
-
   typedef enum logic [4:0] {
     S_IDLE,
     S_SETUP,
@@ -87,35 +85,27 @@ module mrl_acq_ctrl
   } state_e;
 
   state_e                          state_r;
+
+  // Settings of this search
   logic          [  PRN_COUNT-1:0] prn_mask_r;
-  coherent_e                       coherent_r;
   logic          [    RATIO_W-1:0] ratio_r;
   logic                            refine_enable_r;
   logic                            xcorr_enable_r;
   logic          [    GUARD_W-1:0] guard_r;
   logic          [   MARGIN_W-1:0] margin_r;
-  logic          [  PRN_COUNT-1:0] refined_r;
+  logic          [     FREQ_W-1:0] uncertainty_r;
+  logic          [            3:0] per_capture_r;
+  logic          [            3:0] capture_blocks_r;
 
   // Cross-correlation check
   logic                            ctrl_job_valid;
   acq_tag_t                        ctrl_job;
   logic                            ctrl_job_fire;
-  logic                            xcorr_start;
   logic                            start_accepted;
-  logic                            in_xcorr_r;
   logic                            xcorr_done;
   logic                            xcorr_busy;
   logic                            xcorr_job_valid;
   acq_tag_t                        xcorr_job;
-  logic                            xcorr_job_ready;
-  logic          [      PRN_W-1:0] xcorr_peek_prn;
-  logic                            xcorr_write;
-  logic          [      PRN_W-1:0] xcorr_write_prn;
-  acq_result_t                     xcorr_write_entry;
-  logic          [ BIN_HALF_W-1:0] half_r;
-  logic          [   NONCOH_W-1:0] last_block_r;
-  logic          [            3:0] per_capture_r;
-  logic          [            3:0] capture_blocks_r;
 
   // Long integration over captures a whole number of ms apart
   logic                            long_r;
@@ -124,15 +114,8 @@ module mrl_acq_ctrl
   logic          [ACQ_INDEX_W-1:0] drift_r;
   state_e                          return_r;
   state_e                          after_release_r;
-  logic          [     FREQ_W-1:0] step_r;
-  logic          [     FREQ_W-1:0] refine_step_r;
-  logic          [   SUBBIN_W-1:0] sub_count_r;
-  logic          [     FREQ_W-1:0] sub_step_r;
-  logic          [     FREQ_W-1:0] sub_offset_r;
   logic          [   SUBBIN_W-1:0] sub_r;
   logic                            last_sub;
-  subbin_plan_t                    plan;
-  logic signed   [     FREQ_W-1:0] first_freq_r;
   logic          [ BIN_HALF_W-1:0] setup_count_r;
   logic                            abort_r;
   logic                            aborted_r;
@@ -143,7 +126,6 @@ module mrl_acq_ctrl
   logic          [      PRN_W-1:0] prn_r;
   logic          [      BIN_W-1:0] bin_r;
   logic          [   NONCOH_W-1:0] block_r;
-  logic signed   [     FREQ_W-1:0] freq_r;
   logic                            code_next_r;
   logic          [  PRN_COUNT-1:0] detected_r;
   logic          [        PRN_W:0] detected_count_r;
@@ -152,29 +134,12 @@ module mrl_acq_ctrl
   logic                            job_fire;
   logic                            next_found;
   logic          [      PRN_W-1:0] next_prn;
-  logic          [  PRN_COUNT-1:0] walk_mask;
-  logic signed   [     FREQ_W-1:0] refine_freq;
   logic                            drained;
 
   logic          [      PRN_W-1:0] next_prn_detected;
   logic                            cell_issued;
   logic signed   [     FREQ_W-1:0] drift_frequency_r;
   sample_index_t                   cell_start;
-  logic                            decide_write;
-  logic          [      PRN_W-1:0] decide_write_prn;
-  acq_result_t                     decide_write_entry;
-  logic          [      PRN_W-1:0] decide_peek_prn;
-
-
-  // Blocks per cell, limited to one capture
-  function automatic logic [3:0] block_limit(coherent_e coherent);
-    case (coherent)
-      COHERENT_1MS: return 4'd10;
-      COHERENT_2MS: return 4'd5;
-      COHERENT_5MS: return 4'd2;
-      default:      return 4'd1;
-    endcase
-  endfunction
 
   // Drain state of an issue state
   function automatic state_e drain_state(state_e state);
@@ -185,63 +150,17 @@ module mrl_acq_ctrl
     endcase
   endfunction
 
-  // Lowest PRN after prn_r in the walk mask, or from PRN 1 when the search begins
-  assign walk_mask = state_r == S_REFINE || state_r == S_REMEASURE ? detected_r : prn_mask_r;
-
-  always_comb begin
-    next_found = 1'b0;
-    next_prn   = '0;
-    for (int prn = PRN_COUNT - 1; prn >= 0; prn--) begin
-      if (walk_mask[prn] && (PRN_W'(prn) > prn_r || state_r == S_LOCK || state_r == S_LONG_START)) begin
-        next_found = 1'b1;
-        next_prn   = PRN_W'(prn);
-      end
-    end
-  end
-
   // Search state
-  assign last_block = block_r == last_block_r;
-  assign plan = subbin_plan(i_cfg.coherent, i_cfg.doppler_step);
-  assign last_sub = sub_r == sub_count_r - SUBBIN_W'(1);
-  assign last_bin = state_r == S_REMEASURE ? 1'b1 : state_r == S_REFINE ? bin_r == BIN_W'(REFINE_CELLS - 1)
-      : bin_r == {half_r, 1'b0} && last_sub;
   assign job_fire = o_job_valid && i_job_ready;
   assign ctrl_job_fire = ctrl_job_valid && i_job_ready;
 
   assign o_issue_peek_prn = prn_r;
-
-  always_comb begin
-    case (bin_r[1:0])
-      2'd0: refine_freq = i_issue_frequency - 2 * $signed(refine_step_r);
-      2'd1: refine_freq = i_issue_frequency - $signed(refine_step_r);
-      2'd2: refine_freq = i_issue_frequency + $signed(refine_step_r);
-      default: refine_freq = i_issue_frequency + 2 * $signed(refine_step_r);
-    endcase
-  end
 
   assign ctrl_job_valid = (state_r == S_SEARCH || state_r == S_REFINE || state_r == S_REMEASURE)
       && !abort_r
       && (!long_r || code_next_r || capture_ready_r)
       && (i_issue_ready || code_next_r || state_r == S_SEARCH);
 
-  always_comb begin
-    ctrl_job = '0;
-    ctrl_job.code = code_next_r;
-    ctrl_job.refine = state_r == S_REFINE;
-    ctrl_job.remeasure = state_r == S_REMEASURE;
-    ctrl_job.prn = prn_r;
-    ctrl_job.bin = bin_r;
-    ctrl_job.frequency = state_r == S_REFINE ? refine_freq
-        : state_r == S_REMEASURE ? i_issue_frequency : freq_r;
-    ctrl_job.block = long_r ? NONCOH_W'(capture_blocks_r) : block_r;
-    ctrl_job.offset = long_r ? drift_r : '0;
-    ctrl_job.first_block = block_r == '0;
-    ctrl_job.last_block = last_block;
-    ctrl_job.first_cell = bin_r == '0 && sub_r == '0;
-    ctrl_job.last_cell = last_bin;
-  end
-
-  assign xcorr_job_ready = i_job_ready;
   assign o_job_valid = state_r == S_XCORR ? xcorr_job_valid : ctrl_job_valid;
   assign o_job = state_r == S_XCORR ? xcorr_job : ctrl_job;
 
@@ -482,67 +401,49 @@ module mrl_acq_ctrl
     end
   end
 
-  // First detected PRN for phase 2
-
-  always_comb begin
-    next_prn_detected = '0;
-    for (int prn = PRN_COUNT - 1; prn >= 0; prn--) begin
-      if (detected_r[prn]) begin
-        next_prn_detected = PRN_W'(prn);
-      end
-    end
-  end
-
-  // Reset the settings that drive outputs, so every port is known after reset
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      coherent_r <= COHERENT_1MS;
-      long_r <= 1'b0;
-      last_block_r <= '0;
-      per_capture_r <= 4'd10;
-    end else if (start_accepted) begin
-      coherent_r <= i_cfg.coherent;
-      long_r <= NONCOH_W'(i_cfg.noncoherent_minus_one) >= NONCOH_W'(block_limit(i_cfg.coherent));
-      last_block_r <= i_cfg.noncoherent_minus_one;
-      per_capture_r <= block_limit(i_cfg.coherent);
-    end
-  end
-
-  // Settings of this search
-  always_ff @(posedge i_clk) begin
-    if (start_accepted) begin
-      prn_mask_r <= i_cfg.prn_mask;
-      ratio_r <= i_cfg.detect_ratio;
-      refine_enable_r <= i_cfg.refine_enable;
-      xcorr_enable_r <= i_cfg.xcorr_enable;
-      guard_r <= i_cfg.guard_steps;
-      margin_r <= i_cfg.xcorr_margin;
-      half_r <= i_cfg.bin_half_count > BIN_HALF_W'(BIN_HALF_MAX) ?
-          BIN_HALF_W'(BIN_HALF_MAX) : i_cfg.bin_half_count;
-      step_r <= doppler_step_size(i_cfg.doppler_step);
-      refine_step_r <= plan.refine;
-      sub_count_r <= plan.count;
-      sub_step_r <= plan.spacing;
-      sub_offset_r <= plan.offset;
-      first_freq_r <= i_cfg.doppler_center;
-    end else if (state_r == S_SETUP) begin
-      first_freq_r <= first_freq_r - $signed(setup_count_r != '0 ? step_r : sub_offset_r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == S_LOCK || state_r == S_LONG_START) begin
-      freq_r <= first_freq_r;
-    end else if ((state_r == S_SEARCH) && ctrl_job_fire && !code_next_r && last_block) begin
-      freq_r <= last_bin ? first_freq_r : freq_r + $signed(sub_step_r);
-    end
-  end
-
-  // Capture request
-  assign o_snap_ms = long_r ? 4'd10 : 4'((last_block_r + NONCOH_W'(1)) * NONCOH_W'(coherent_ms(
-      coherent_r
-  )));
-  assign o_coherent = coherent_r;
+  // Settings of this search, its cell grid and the job tags
+  mrl_acq_plan u_plan (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (i_cfg),
+      .i_start           (start_accepted),
+      .i_setup           (state_r == S_SETUP),
+      .i_setup_more      (setup_count_r != '0),
+      .i_first_cell      (state_r == S_LOCK || state_r == S_LONG_START),
+      .i_next_cell       ((state_r == S_SEARCH) && ctrl_job_fire && !code_next_r && last_block),
+      .i_code_next       (code_next_r),
+      .i_prn             (prn_r),
+      .i_bin             (bin_r),
+      .i_sub             (sub_r),
+      .i_block           (block_r),
+      .i_capture_blocks  (capture_blocks_r),
+      .i_drift           (drift_r),
+      .i_detected        (detected_r),
+      .i_issue_frequency (i_issue_frequency),
+      .i_job_refine      (state_r == S_REFINE),
+      .i_job_remeasure   (state_r == S_REMEASURE),
+      .i_return_refine   (return_r == S_REFINE),
+      .i_return_remeasure(return_r == S_REMEASURE),
+      .o_last_block      (last_block),
+      .o_last_sub        (last_sub),
+      .o_last_bin        (last_bin),
+      .o_next_found      (next_found),
+      .o_next_prn        (next_prn),
+      .o_first_detected  (next_prn_detected),
+      .o_job             (ctrl_job),
+      .o_drift_frequency (drift_frequency_r),
+      .o_coherent        (o_coherent),
+      .o_snap_ms         (o_snap_ms),
+      .o_long            (long_r),
+      .o_per_capture     (per_capture_r),
+      .o_prn_mask        (prn_mask_r),
+      .o_ratio           (ratio_r),
+      .o_refine_enable   (refine_enable_r),
+      .o_xcorr_enable    (xcorr_enable_r),
+      .o_guard           (guard_r),
+      .o_margin          (margin_r),
+      .o_uncertainty     (uncertainty_r)
+  );
 
   // Release a requested capture on abort, in case it still waits for its start sample
   always_ff @(posedge i_clk) begin
@@ -564,13 +465,6 @@ module mrl_acq_ctrl
 
   // Capture scheduling and long integration
   assign cell_issued = ctrl_job_fire && !code_next_r && last_block;
-
-  // Register the drift operand to keep the state decode and the refine add out of the multiplier
-  // stage. Its inputs settle at least one capture before S_LONG_LOCK takes the product.
-  always_ff @(posedge i_clk) begin
-    drift_frequency_r <= return_r == S_REFINE ? refine_freq
-        : return_r == S_REMEASURE ? i_issue_frequency : freq_r;
-  end
 
   mrl_acq_capture u_capture (
       .i_clk              (i_clk),
@@ -599,120 +493,46 @@ module mrl_acq_ctrl
       .o_drift            (drift_r)
   );
 
-  // Cell decisions
-  logic [  PRN_W-1:0] floor_prn;
-  logic [POWER_W-1:0] entry_floor;
-
-  mrl_acq_decide u_decide (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_start         (start_accepted),
-      .i_ratio         (ratio_r),
-      .i_xcorr_enable  (xcorr_enable_r),
-      .i_cell_start    (cell_start),
-      .i_cell_issued   (cell_issued),
-      .i_pipeline_idle (i_pipeline_idle),
-      .i_cell_valid    (i_cell_valid),
-      .i_cell_tag      (i_cell_tag),
-      .i_peak_index    (i_peak_index),
-      .i_peak          (i_peak),
-      .i_second        (i_second),
-      .i_before        (i_before),
-      .i_after         (i_after),
-      .i_exponent      (i_exponent),
-      .i_floor         (i_floor),
-      .i_floor_prn     (floor_prn),
-      .o_entry_floor   (entry_floor),
-      .o_detected      (detected_r),
-      .o_detected_count(detected_count_r),
-      .o_refined       (refined_r),
-      .o_drained       (drained),
-      .o_clear         (o_clear),
-      .o_write         (decide_write),
-      .o_write_prn     (decide_write_prn),
-      .o_write_entry   (decide_write_entry),
-      .o_peek_prn      (decide_peek_prn),
-      .i_peek_fresh    (i_peek_fresh),
-      .i_peek          (i_decide_peek)
-  );
-
-  assign o_decide_peek_prn = state_r == S_XCORR ? xcorr_peek_prn : decide_peek_prn;
-  assign o_write = state_r == S_XCORR ? xcorr_write : decide_write;
-  assign o_write_prn = state_r == S_XCORR ? xcorr_write_prn : decide_write_prn;
-  assign o_write_entry = state_r == S_XCORR ? xcorr_write_entry : decide_write_entry;
-
-  // Start the check in the first cycle of S_XCORR
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_xcorr_r <= 1'b0;
-    end else begin
-      in_xcorr_r <= state_r == S_XCORR;
-    end
-  end
-
-  assign xcorr_start = state_r == S_XCORR && !in_xcorr_r;
-
-  // Phase 1 candidates of every PRN
-  logic                        cand_read;
-  logic [CANDIDATE_ADDR_W-1:0] cand_address;
-  logic [                63:0] cand_data;
-  logic [          FREQ_W-1:0] uncertainty_r;
-
-  mrl_acq_cand u_cand (
-      .i_clk(i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ratio(ratio_r),
-      .i_cell_valid  (i_cell_valid && !i_cell_tag.replica && !i_cell_tag.refine
-          && !i_cell_tag.remeasure),
-      .i_cell_tag(i_cell_tag),
-      .i_peak_index(i_peak_index),
-      .i_peak(i_peak),
-      .i_second(i_second),
-      .i_before(i_before),
-      .i_after(i_after),
-      .i_exponent(i_exponent),
-      .i_floor(i_floor),
-      .i_read(cand_read),
-      .i_read_address(cand_address),
-      .o_read_data(cand_data)
-  );
-
-  // Frequency uncertainty of a strong PRN, half the phase 2 offset or half the cell spacing
-  always_ff @(posedge i_clk) begin
-    uncertainty_r <= refine_enable_r ? refine_step_r >> 1 : sub_step_r >> 1;
-  end
-
-  mrl_acq_xcorr u_xcorr (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_start        (xcorr_start),
-      .i_abort        (abort_r),
-      .i_guard_steps  (guard_r),
-      .i_margin       (margin_r),
-      .i_uncertainty  (uncertainty_r),
-      .i_refined      (refined_r),
-      .i_pipeline_idle(i_pipeline_idle),
-      .o_done         (xcorr_done),
-      .o_busy         (xcorr_busy),
-      .o_job_valid    (xcorr_job_valid),
-      .o_job          (xcorr_job),
-      .i_job_ready    (xcorr_job_ready),
-      .i_cell_valid   (i_cell_valid && i_cell_tag.replica),
-      .i_cell_tag     (i_cell_tag),
-      .i_peak         (i_peak),
-      .i_exponent     (i_exponent),
-      .i_probe        (i_probe),
-      .o_cand_read    (cand_read),
-      .o_cand_address (cand_address),
-      .i_cand_data    (cand_data),
-      .o_floor_prn    (floor_prn),
-      .i_entry_floor  (entry_floor),
-      .o_peek_prn     (xcorr_peek_prn),
-      .i_peek_fresh   (i_peek_fresh),
-      .i_peek         (i_decide_peek),
-      .o_write        (xcorr_write),
-      .o_write_prn    (xcorr_write_prn),
-      .o_write_entry  (xcorr_write_entry)
+  // Cell decisions, candidates and the cross-correlation check
+  mrl_acq_judge u_judge (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_start          (start_accepted),
+      .i_abort          (abort_r),
+      .i_ratio          (ratio_r),
+      .i_xcorr_enable   (xcorr_enable_r),
+      .i_guard_steps    (guard_r),
+      .i_margin         (margin_r),
+      .i_uncertainty    (uncertainty_r),
+      .i_in_xcorr       (state_r == S_XCORR),
+      .i_pipeline_idle  (i_pipeline_idle),
+      .i_cell_start     (cell_start),
+      .i_cell_issued    (cell_issued),
+      .o_detected       (detected_r),
+      .o_detected_count (detected_count_r),
+      .o_drained        (drained),
+      .o_xcorr_done     (xcorr_done),
+      .o_xcorr_busy     (xcorr_busy),
+      .o_xcorr_job_valid(xcorr_job_valid),
+      .o_xcorr_job      (xcorr_job),
+      .i_job_ready      (i_job_ready),
+      .i_cell_valid     (i_cell_valid),
+      .i_cell_tag       (i_cell_tag),
+      .i_peak_index     (i_peak_index),
+      .i_peak           (i_peak),
+      .i_second         (i_second),
+      .i_before         (i_before),
+      .i_after          (i_after),
+      .i_exponent       (i_exponent),
+      .i_floor          (i_floor),
+      .i_probe          (i_probe),
+      .o_clear          (o_clear),
+      .o_write          (o_write),
+      .o_write_prn      (o_write_prn),
+      .o_write_entry    (o_write_entry),
+      .o_peek_prn       (o_decide_peek_prn),
+      .i_peek_fresh     (i_peek_fresh),
+      .i_peek           (i_decide_peek)
   );
 
   // Status
@@ -801,8 +621,8 @@ module mrl_acq_ctrl
       assert (!(xcorr_busy && state_r != S_XCORR));
       assert (!(state_r == S_XCORR && xcorr_job_valid && !xcorr_job.code
           && !(code_issued_r && code_prn_r == xcorr_job.prn)));
-      assert (!(state_r == S_XCORR && u_xcorr.holds_code
-          && !(code_issued_r && code_prn_r == u_xcorr.held_code_prn)));
+      assert (!(state_r == S_XCORR && u_judge.u_xcorr.holds_code
+          && !(code_issued_r && code_prn_r == u_judge.u_xcorr.held_code_prn)));
       cover (job_fire && !o_job.code && o_job.prn != '0);
     end
   end

@@ -21,10 +21,7 @@ module mrl_acq_xcorr
     input  logic                               i_job_ready,
     // replica cells
     input  logic                               i_cell_valid,
-    // Only the scale flag and the partner are read from the tag
-    /* verilator lint_off UNUSEDSIGNAL */
     input  acq_tag_t                           i_cell_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [         POWER_W-1:0] i_peak,
     input  logic        [      EXPONENT_W-1:0] i_exponent,
     input  logic        [         POWER_W-1:0] i_probe,
@@ -46,9 +43,6 @@ module mrl_acq_xcorr
   localparam int SCALE_W = 7;
   localparam int DRAIN_CYCLES = 32;
   localparam int LINE_CYCLES = 7;
-  localparam int LINE_TOP_W = 17;
-  localparam int QUEUE_DEPTH = 6;
-  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int WORD_W = 64;
   localparam int WORD_INDEX_W = $clog2(CANDIDATE_WORDS);
 
@@ -74,133 +68,80 @@ module mrl_acq_xcorr
     X_DONE
   } state_e;
 
-  typedef enum logic [3:0] {
-    D_IDLE,
-    D_START,
-    D_COMPARE,
-    D_ENTRY,
-    D_READ,
-    D_FETCH,
-    D_WRITE
-  } decide_e;
-
-  // One queue entry per leak cell in flight, and one marker after the last cell of a PRN
-  typedef struct packed {
-    logic                   marker;
-    logic [PRN_W-1:0]       prn;
-    logic [CANDIDATE_W-1:0] candidate;
-    logic                   slot;
-    logic [POWER_W-1:0]     peak;
-    logic [EXPONENT_W-1:0]  exponent;
-    logic [POWER_W-1:0]     floor_level;
-  } pending_t;
-
-  state_e                            state_r;
-  decide_e                           decide_r;
-  logic           [       PRN_W-1:0] prn_r;
-  logic           [ CANDIDATE_W-1:0] candidate_r;
-  logic           [WORD_INDEX_W-1:0] word_r;
-  logic           [WORD_INDEX_W-1:0] read_word_r;
-  logic                              slot_r;
-  logic           [             3:0] count_r;
-  logic                              peek_stable;
-  logic           [       PRN_W-1:0] peek_named_r;
-  logic                              scan_take;
-  logic                              last_prn;
+  state_e                                state_r;
+  logic           [           PRN_W-1:0] prn_r;
+  logic           [     CANDIDATE_W-1:0] candidate_r;
+  logic           [    WORD_INDEX_W-1:0] word_r;
+  logic           [    WORD_INDEX_W-1:0] read_word_r;
+  logic                                  slot_r;
+  logic           [                 3:0] count_r;
+  logic                                  peek_stable;
+  logic           [           PRN_W-1:0] peek_named_r;
+  logic                                  scan_take;
+  logic                                  last_prn;
 
   // Strong PRNs and their scale cells
-  logic           [             1:0] strong_valid_r;
-  logic           [       PRN_W-1:0] strong_prn_r       [          2];
-  logic           [     POWER_W-1:0] strong_peak_r      [          2];
-  logic           [  EXPONENT_W-1:0] strong_exponent_r  [          2];
-  logic           [ ACQ_INDEX_W-1:0] strong_phase_r     [          2];
-  logic signed    [      FREQ_W-1:0] strong_freq_r      [          2];
-  logic           [     POWER_W-1:0] scale_peak_r       [          2];
-  logic           [  EXPONENT_W-1:0] scale_exponent_r   [          2];
-  logic                              stronger_0;
-  logic                              stronger_1;
-  logic           [     POWER_W-1:0] compare_peak;
-  logic           [     SCALE_W-1:0] compare_exponent;
-  logic           [             1:0] strong_order       [          2];
-  logic           [             1:0] checks;
-  logic                              scale_code_r;
+  logic           [                 1:0] strong_valid_r;
+  logic           [           PRN_W-1:0] strong_prn_r     [        2];
+  logic           [         POWER_W-1:0] strong_peak_r    [        2];
+  logic           [      EXPONENT_W-1:0] strong_exponent_r[        2];
+  logic           [     ACQ_INDEX_W-1:0] strong_phase_r   [        2];
+  logic signed    [          FREQ_W-1:0] strong_freq_r    [        2];
+  logic                                  stronger_0;
+  logic                                  stronger_1;
+  logic           [         POWER_W-1:0] compare_peak;
+  logic           [         SCALE_W-1:0] compare_exponent;
+  logic           [                 1:0] strong_order     [        2];
+  logic           [                 1:0] checks;
+  logic                                  scale_code_r;
 
   // Examined candidates per PRN, from the guard scan
-  logic           [   PRN_COUNT-1:0] examined_r;
-  logic           [ CANDIDATE_W-1:0] last_r             [  PRN_COUNT];
-  logic                              any_checked_r;
-  logic           [  CANDIDATES-1:0] guard_hits_r;
-  logic           [  CANDIDATES-1:0] guard_hits;
-  logic                              guard_checked;
-  logic                              guard_passed_r;
+  logic           [       PRN_COUNT-1:0] examined_r;
+  logic           [     CANDIDATE_W-1:0] last_r           [PRN_COUNT];
+  logic                                  any_checked_r;
+  logic           [      CANDIDATES-1:0] guard_hits_r;
+  logic           [      CANDIDATES-1:0] guard_hits;
+  logic                                  guard_checked;
+  logic                                  guard_passed_r;
 
   // Walk over the examined candidates of one PRN, with words 0 and 1 of a candidate laid over
   // its fields, because the walk and the guard scan read only some of them
   /* verilator lint_off UNUSEDSIGNAL */
-  acq_candidate_t                    word_0_cand;
-  acq_candidate_t                    word_1_cand;
+  acq_candidate_t                        word_0_cand;
+  acq_candidate_t                        word_1_cand;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              walk_read;
-  logic                              guard_read;
-  logic                              read_pipe_r;
-  logic           [             1:0] checked_r;
-  logic                              code_issued_r;
-  logic                              prn_issued_r;
-  logic           [     POWER_W-1:0] cand_peak_r;
-  logic           [  EXPONENT_W-1:0] cand_exponent_r;
-  logic           [     POWER_W-1:0] cand_floor_r;
-  logic           [ ACQ_INDEX_W-1:0] cand_index_r;
-  logic signed    [      FREQ_W-1:0] cand_freq_r;
-  logic                              next_found;
-  logic           [       PRN_W-1:0] next_prn;
-  logic                              q2_pending_r;
-  logic                              marker_due_r;
-  logic                              job_fire;
-  logic                              leak_fire;
+  logic                                  walk_read;
+  logic                                  guard_read;
+  logic                                  read_pipe_r;
+  logic           [                 1:0] checked_r;
+  logic                                  code_issued_r;
+  logic                                  prn_issued_r;
+  logic           [         POWER_W-1:0] cand_peak_r;
+  logic           [      EXPONENT_W-1:0] cand_exponent_r;
+  logic           [         POWER_W-1:0] cand_floor_r;
+  logic           [     ACQ_INDEX_W-1:0] cand_index_r;
+  logic signed    [          FREQ_W-1:0] cand_freq_r;
+  logic                                  next_found;
+  logic           [           PRN_W-1:0] next_prn;
+  logic                                  job_fire;
+  logic                                  leak_fire;
 
   // Replica frequency toward the nearest line
-  logic signed    [      FREQ_W-1:0] difference_r;
-  logic signed    [     FREQ_W+15:0] line_product;
-  logic signed    [  LINE_TOP_W-1:0] line_top_r;
-  logic signed    [            15:0] line_number_r;
-  logic signed    [            35:0] line_high_r;
-  logic signed    [            35:0] line_low_r;
-  logic signed    [            35:0] line_frequency;
-  logic signed    [      FREQ_W+7:0] line_error;
-  logic signed    [      FREQ_W+7:0] uncertainty;
+  logic signed    [          FREQ_W-1:0] difference_r;
+  logic signed    [          FREQ_W-1:0] line_replica;
 
-  // Pending leak cells
-  pending_t                          queue_r            [QUEUE_DEPTH];
-  logic           [     QUEUE_W-1:0] queue_write_r;
-  logic           [     QUEUE_W-1:0] queue_read_r;
-  logic           [       QUEUE_W:0] queue_count_r;
-  logic                              queue_push;
-  logic                              queue_pop;
-  logic                              marker_push;
-  pending_t                          queue_in;
-  pending_t                          head;
-  logic                              queue_full;
-
-  // Leak decision
-  logic                              cell_pending_r;
-  logic           [     POWER_W-1:0] level_r;
-  logic           [  EXPONENT_W-1:0] leak_exponent_r;
-  logic           [  CANDIDATES-1:0] leak_r;
-  logic           [   PRN_COUNT-1:0] moved_r;
-  logic                              leak_done;
-  logic                              leak_found;
-  logic                              decide_slot;
-  logic           [             2:0] chosen;
-  logic                              moved;
-  logic                              decide_peek;
-  logic                              decide_read;
-  logic                              decide_take;
-  logic           [WORD_INDEX_W-1:0] decide_word_r;
-  logic           [WORD_INDEX_W-1:0] decide_read_word_r;
-  logic                              decide_pipe_r;
-  logic                              moved_passed_r;
-  logic                              drained;
-  logic           [             5:0] drain_count_r;
+  // Leak decisions
+  logic                                  q2_pending;
+  logic                                  queue_full;
+  logic                                  settled;
+  logic           [           PRN_W-1:0] head_prn;
+  logic                                  decide_slot;
+  logic                                  move_write;
+  logic                                  decide_peek;
+  logic                                  decide_read;
+  logic           [CANDIDATE_ADDR_W-1:0] decide_address;
+  logic                                  drained;
+  logic           [                 5:0] drain_count_r;
 
   // Order two powers a 2^ae and b 2^be exactly, as {greater, less}
   function automatic logic [1:0] order(logic [POWER_W-1:0] a, logic [SCALE_W-1:0] a_exponent,
@@ -227,33 +168,11 @@ module mrl_acq_xcorr
     return swap ? {high_less, high_greater} : {high_greater, high_less};
   endfunction
 
-  // Overlay one candidate word on the fields of an entry
-  function automatic acq_result_t take_word(acq_result_t entry, logic [WORD_W-1:0] data, int word);
-    // A move keeps the entry's own floor and takes the ratio flag elsewhere
-    /* verilator lint_off UNUSEDSIGNAL */
-    acq_candidate_t piece;
-    acq_candidate_t mask;
-    /* verilator lint_on UNUSEDSIGNAL */
-    piece = acq_candidate_t'((CANDIDATE_WORDS * WORD_W)'(data) << (word * WORD_W));
-    mask = acq_candidate_t'((CANDIDATE_WORDS * WORD_W)'({WORD_W{1'b1}}) << (word * WORD_W));
-    entry.code_phase = entry.code_phase & ~mask.index | piece.index;
-    entry.frequency = entry.frequency & ~mask.frequency | piece.frequency;
-    entry.bin = entry.bin & ~mask.bin | piece.bin;
-    entry.peak = entry.peak & ~mask.peak | piece.peak;
-    entry.second_peak = entry.second_peak & ~mask.second | piece.second;
-    entry.peak_before = entry.peak_before & ~mask.peak_before | piece.peak_before;
-    entry.peak_after = entry.peak_after & ~mask.peak_after | piece.peak_after;
-    entry.exponent = entry.exponent & ~mask.exponent | piece.exponent;
-    return entry;
-  endfunction
-
   // Name one PRN at a time and take the entry once it is shown for that PRN
-  assign decide_peek = decide_r == D_ENTRY;
-  assign o_peek_prn = decide_peek ? head.prn : prn_r;
+  assign o_peek_prn = decide_peek ? head_prn : prn_r;
   assign peek_stable = i_peek_fresh && o_peek_prn == peek_named_r;
   assign scan_take = peek_stable && !decide_peek && state_r inside {X_STRONGEST, X_GUARD_ENTRY,
       X_ENTRY, X_SWEEP};
-  assign decide_take = peek_stable && decide_peek;
   assign last_prn = prn_r == PRN_W'(PRN_COUNT - 1);
 
   always_ff @(posedge i_clk) begin
@@ -277,12 +196,10 @@ module mrl_acq_xcorr
   assign checks[1] = strong_valid_r[1] && strong_prn_r[1] != prn_r && strong_order[1][1];
 
   // Candidate RAM reads, a decision first and the walk when the decision does not read
-  assign decide_read = decide_r == D_READ;
   assign walk_read = state_r == X_READ && !decide_read;
   assign guard_read = state_r == X_GUARD_READ;
   assign o_cand_read = decide_read || walk_read || guard_read;
-  assign o_cand_address = decide_read ? {head.prn, chosen[CANDIDATE_W-1:0], decide_word_r}
-      : {prn_r, candidate_r, word_r};
+  assign o_cand_address = decide_read ? decide_address : {prn_r, candidate_r, word_r};
   assign word_0_cand = acq_candidate_t'((CANDIDATE_WORDS * WORD_W)'(i_cand_data));
   assign word_1_cand = acq_candidate_t'((CANDIDATE_WORDS * WORD_W)'(i_cand_data) << WORD_W);
   assign o_floor_prn = prn_r;
@@ -342,25 +259,13 @@ module mrl_acq_xcorr
     end
   end
 
-  // Replica frequency, the difference moved toward the nearest line by the uncertainty. Both
-  // constants are sums of powers of two (16,368 = 2^14 - 2^4, 262,395 = 2^18 + 2^8 - 2^2 - 1).
-  if (LINE_RECIPROCAL != 16_368 || LINE_STEP != 32'd262_395) begin : g_line_constants
-    $error("mrl_acq_xcorr: the line constants changed, so the shift and add terms must change");
-  end
-
-  // Round the line number from the bits above 2^31 of the product
-  assign line_product = ((FREQ_W + 16)'(difference_r) <<< 14) - ((FREQ_W + 16)'(difference_r) <<< 4);
-
-  always_ff @(posedge i_clk) begin
-    line_top_r <= LINE_TOP_W'(line_product >>> 31);
-    line_number_r <= 16'((LINE_TOP_W + 1)'(line_top_r) + (LINE_TOP_W + 1)'(1) >>> 1);
-    line_high_r <= (36'(line_number_r) <<< 18) + (36'(line_number_r) <<< 8);
-    line_low_r <= (36'(line_number_r) <<< 2) + 36'(line_number_r);
-    line_frequency <= line_high_r - line_low_r;
-  end
-
-  assign line_error  = (FREQ_W + 8)'(difference_r) - (FREQ_W + 8)'(line_frequency);
-  assign uncertainty = (FREQ_W + 8)'(i_uncertainty);
+  // Replica frequency, the difference moved toward the nearest line by the uncertainty
+  mrl_acq_xcorr_line u_line (
+      .i_clk        (i_clk),
+      .i_difference (difference_r),
+      .i_uncertainty(i_uncertainty),
+      .o_replica    (line_replica)
+  );
 
   // Take the difference, then replace it by the replica frequency that the leak cell carries
   always_ff @(posedge i_clk) begin
@@ -368,8 +273,7 @@ module mrl_acq_xcorr
       difference_r <= cand_freq_r - strong_freq_r[slot_r];
     end
     if (state_r == X_LINE && count_r == 4'(LINE_CYCLES)) begin
-      difference_r <= line_error > uncertainty ? difference_r - $signed(i_uncertainty) : line_error
-          < -uncertainty ? difference_r + $signed(i_uncertainty) : FREQ_W'(line_frequency);
+      difference_r <= line_replica;
     end
   end
 
@@ -458,7 +362,7 @@ module mrl_acq_xcorr
         X_NEXT: begin
           if (i_abort || !next_found) begin
             state_r <= X_WAIT;
-          end else if (!(q2_pending_r && next_prn > strong_prn_r[1]) && !queue_full) begin
+          end else if (!(q2_pending && next_prn > strong_prn_r[1]) && !queue_full) begin
             prn_r <= next_prn;
             prn_issued_r <= 1'b1;
             code_issued_r <= 1'b0;
@@ -598,8 +502,7 @@ module mrl_acq_xcorr
         strong_phase_r[1] <= i_peek.code_phase;
         strong_freq_r[1] <= i_peek.frequency;
       end
-    end else if (decide_r == D_WRITE && moved && strong_valid_r[1]
-                 && head.prn == strong_prn_r[1]) begin
+    end else if (move_write && strong_valid_r[1] && head_prn == strong_prn_r[1]) begin
       strong_peak_r[1] <= o_write_entry.peak;
       strong_exponent_r[1] <= o_write_entry.exponent;
       strong_phase_r[1] <= o_write_entry.code_phase;
@@ -665,240 +568,59 @@ module mrl_acq_xcorr
     end
   end
 
-  // Queue a leak cell as it issues, and a marker once the PRN has issued its last
-  assign queue_full  = queue_count_r >= (QUEUE_W + 1)'(QUEUE_DEPTH - 1);
-  assign marker_push = state_r == X_NEXT && marker_due_r;
-  assign queue_push  = leak_fire || marker_push;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == X_IDLE) begin
-      marker_due_r <= 1'b0;
-    end else if (leak_fire) begin
-      marker_due_r <= 1'b1;
-    end else if (marker_push) begin
-      marker_due_r <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    queue_in = '0;
-    queue_in.marker = marker_push;
-    queue_in.prn = prn_r;
-    queue_in.candidate = candidate_r;
-    queue_in.slot = slot_r;
-    queue_in.peak = cand_peak_r;
-    queue_in.exponent = cand_exponent_r;
-    queue_in.floor_level = cand_floor_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (queue_push) begin
-      queue_r[queue_write_r] <= queue_in;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_write_r <= '0;
-      queue_read_r  <= '0;
-      queue_count_r <= '0;
-    end else begin
-      if (queue_push) begin
-        queue_write_r <= queue_write_r == QUEUE_W'(QUEUE_DEPTH - 1) ? '0
-            : queue_write_r + QUEUE_W'(1);
-      end
-      if (queue_pop) begin
-        queue_read_r <= queue_read_r == QUEUE_W'(QUEUE_DEPTH - 1) ? '0 : queue_read_r + QUEUE_W'(1);
-      end
-      queue_count_r <= queue_count_r + (QUEUE_W + 1)'(queue_push) - (QUEUE_W + 1)'(queue_pop);
-    end
-  end
-
-  assign head = queue_r[queue_read_r];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r == X_IDLE) begin
-      q2_pending_r <= 1'b0;
-    end else if (marker_push && strong_valid_r[1] && prn_r == strong_prn_r[1]) begin
-      q2_pending_r <= 1'b1;
-    end else if (queue_pop && head.marker && head.prn == strong_prn_r[1]) begin
-      q2_pending_r <= 1'b0;
-    end
-  end
-
-  // Take each replica cell, a scale cell at once
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cell_pending_r <= 1'b0;
-    end else if (i_cell_valid && !i_cell_tag.scale) begin
-      cell_pending_r <= 1'b1;
-    end else if (decide_r == D_START) begin
-      cell_pending_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_cell_valid && !i_cell_tag.scale) begin
-      level_r <= i_probe;
-      leak_exponent_r <= i_exponent;
-    end
-    if (i_cell_valid && i_cell_tag.scale) begin
-      scale_peak_r[i_cell_tag.partner!=strong_prn_r[0]] <= i_peak;
-      scale_exponent_r[i_cell_tag.partner!=strong_prn_r[0]] <= i_exponent;
-    end
-  end
-
-  // Leak when 16 P_c S_q <= M (P_q L + S_q floor), computed exactly
-  assign decide_slot = head.slot;
-
-  mrl_acq_leak u_leak (
+  // Leak decisions, moves and table writes
+  mrl_acq_xcorr_decide u_decide (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_start          (decide_r == D_START),
+      .i_start          (state_r == X_IDLE && i_start),
+      .i_idle           (state_r == X_IDLE),
+      .i_next           (state_r == X_NEXT),
       .i_margin         (i_margin),
-      .i_weak           (head.peak),
-      .i_weak_exponent  (head.exponent),
-      .i_floor          (head.floor_level),
-      .i_strong         (strong_peak_r[decide_slot]),
+      .i_refined        (i_refined),
+      .i_leak_fire      (leak_fire),
+      .i_prn            (prn_r),
+      .i_candidate      (candidate_r),
+      .i_slot           (slot_r),
+      .i_peak           (cand_peak_r),
+      .i_exponent       (cand_exponent_r),
+      .i_floor          (cand_floor_r),
+      .o_queue_full     (queue_full),
+      .o_settled        (settled),
+      .i_first_prn      (strong_prn_r[0]),
+      .i_second_valid   (strong_valid_r[1]),
+      .i_second_prn     (strong_prn_r[1]),
+      .o_q2_pending     (q2_pending),
+      .o_head_prn       (head_prn),
+      .o_slot           (decide_slot),
+      .i_strong_peak    (strong_peak_r[decide_slot]),
       .i_strong_exponent(strong_exponent_r[decide_slot]),
-      .i_scale          (scale_peak_r[decide_slot]),
-      .i_scale_exponent (scale_exponent_r[decide_slot]),
-      .i_level          (level_r),
-      .i_level_exponent (leak_exponent_r),
-      .o_done           (leak_done),
-      .o_leak           (leak_found)
+      .i_last           (last_r[head_prn]),
+      .o_move_write     (move_write),
+      .i_cell_valid     (i_cell_valid),
+      .i_cell_tag       (i_cell_tag),
+      .i_cell_peak      (i_peak),
+      .i_cell_exponent  (i_exponent),
+      .i_probe          (i_probe),
+      .o_cand_read      (decide_read),
+      .o_cand_address   (decide_address),
+      .i_cand_data      (i_cand_data),
+      .o_peek           (decide_peek),
+      .i_peek_stable    (peek_stable),
+      .i_peek           (i_peek),
+      .i_sweep_take     (state_r == X_SWEEP && scan_take),
+      .o_write          (o_write),
+      .o_write_prn      (o_write_prn),
+      .o_write_entry    (o_write_entry)
   );
-
-  // First examined candidate that is not a leak, 4 when every one is
-  always_comb begin
-    chosen = 3'd4;
-    for (int k = CANDIDATES - 1; k >= 0; k--) begin
-      if (CANDIDATE_W'(k) <= last_r[head.prn] && !leak_r[k]) begin
-        chosen = 3'(k);
-      end
-    end
-  end
-
-  assign moved = chosen != 3'd4 && moved_passed_r;
-  assign queue_pop = decide_r == D_COMPARE && leak_done || decide_r == D_WRITE
-      || decide_r == D_IDLE && queue_count_r != '0 && head.marker && chosen == 3'd0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      decide_r <= D_IDLE;
-      decide_word_r <= '0;
-      decide_pipe_r <= 1'b0;
-      leak_r <= '0;
-    end else begin
-      decide_pipe_r <= decide_read;
-      case (decide_r)
-        D_IDLE: begin
-          if (queue_count_r != '0 && head.marker) begin
-            if (chosen == 3'd0) begin
-              leak_r <= '0;
-            end else begin
-              decide_r <= D_ENTRY;
-            end
-          end else if (queue_count_r != '0 && cell_pending_r) begin
-            decide_r <= D_START;
-          end
-        end
-
-        D_START: decide_r <= D_COMPARE;
-
-        D_COMPARE: begin
-          if (leak_done) begin
-            decide_r <= D_IDLE;
-            if (leak_found) begin
-              leak_r[head.candidate] <= 1'b1;
-            end
-          end
-        end
-
-        // Move to a weaker candidate or clear the detection
-        D_ENTRY: begin
-          if (decide_take) begin
-            decide_word_r <= '0;
-            decide_r <= chosen == 3'd4 ? D_WRITE : D_READ;
-          end
-        end
-
-        D_READ: begin
-          decide_word_r <= decide_word_r + WORD_INDEX_W'(1);
-          if (decide_word_r == WORD_INDEX_W'(CANDIDATE_WORDS - 1)) begin
-            decide_r <= D_FETCH;
-          end
-        end
-
-        D_FETCH: decide_r <= D_WRITE;
-
-        D_WRITE: begin
-          decide_r <= D_IDLE;
-          leak_r   <= '0;
-        end
-
-        default: decide_r <= D_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    decide_read_word_r <= decide_word_r;
-    if (decide_pipe_r && decide_read_word_r == '0) begin
-      moved_passed_r <= word_0_cand.passed;
-    end
-  end
-
-  // Record a move
-  always_ff @(posedge i_clk) begin
-    if (state_r == X_IDLE && i_start) begin
-      moved_r <= '0;
-    end else if (decide_r == D_WRITE && moved) begin
-      moved_r[head.prn] <= 1'b1;
-    end
-  end
 
   // Count the drain before the sweep
   assign drained = drain_count_r == 6'(DRAIN_CYCLES);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || state_r != X_WAIT || !i_pipeline_idle || queue_count_r != '0
-        || cell_pending_r || decide_r != D_IDLE) begin
+    if (!i_rst_n || state_r != X_WAIT || !i_pipeline_idle || !settled) begin
       drain_count_r <= '0;
     end else if (!drained) begin
       drain_count_r <= drain_count_r + 6'd1;
-    end
-  end
-
-  // Table writes: the decision of a PRN, then refined in the sweep
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_write <= 1'b0;
-    end else begin
-      o_write <= state_r == X_SWEEP && scan_take && i_refined[prn_r] && !moved_r[prn_r]
-          || decide_r == D_WRITE;
-    end
-  end
-
-  // Words of a moved candidate go straight into the entry, and only when the candidate passed
-  always_ff @(posedge i_clk) begin
-    if (decide_take) begin
-      o_write_entry <= i_peek;
-    end else if (decide_pipe_r && (decide_read_word_r == '0 ? word_0_cand.passed : moved_passed_r))
-        begin
-      for (int word = 0; word < CANDIDATE_WORDS; word++) begin
-        if (decide_read_word_r == WORD_INDEX_W'(word)) begin
-          o_write_entry <= take_word(o_write_entry, i_cand_data, word);
-        end
-      end
-    end else if (state_r == X_SWEEP && scan_take) begin
-      o_write_prn <= prn_r;
-      o_write_entry <= i_peek;
-      o_write_entry.refined <= 1'b1;
-    end else if (decide_r == D_WRITE) begin
-      o_write_prn <= head.prn;
-      o_write_entry.xcorr <= 1'b1;
-      o_write_entry.detected <= moved;
     end
   end
 
@@ -913,18 +635,6 @@ module mrl_acq_xcorr
 `endif
 
 `ifndef SYNTHESIS
-  a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_count_r <= (QUEUE_W + 1)'(QUEUE_DEPTH));
-
-  a_cell_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cell_pending_r && decide_r == D_IDLE |-> queue_count_r != '0 && !head.marker);
-
-  a_level_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cell_valid && !i_cell_tag.scale |-> !(decide_r inside {D_START, D_COMPARE}));
-
   a_decision_reads_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_read |-> !guard_read);
 `endif
