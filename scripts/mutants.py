@@ -152,6 +152,50 @@ def drop(ids, reason):
     write_table(kept, notes)
 
 
+def check():
+    """Check that every row names the file and line that hold its old text, as run applies it."""
+    rows = read_table()
+    if not rows:
+        sys.exit("mutants: FAILED, the table has no rows")
+    stale = 0
+    for row in rows:
+        recorded = (row["file"], int(row["line"]))
+        lines = []
+        if os.path.exists(row["file"]):
+            with open(row["file"]) as handle:
+                lines = handle.readlines()
+        if recorded[1] <= len(lines) and squeeze(lines[recorded[1] - 1]) == squeeze(row["old"]):
+            print(f"mutants: row {row['id']} at {row['file']}:{row['line']}")
+            continue
+        stale += 1
+
+        # Find the line that run would change, with the same search as apply_fault
+        folder = os.path.dirname(row["file"])
+        candidates = [row["file"]] + sorted(
+            os.path.join(folder, name) for name in os.listdir(folder)
+            if name.endswith(".sv") and os.path.join(folder, name) != row["file"])
+        place = ""
+        for path in candidates:
+            if not os.path.exists(path):
+                continue
+            with open(path) as handle:
+                matches = [index for index, text in enumerate(handle, 1)
+                           if squeeze(text) == squeeze(row["old"])]
+            if matches:
+                target = recorded[1] if path == row["file"] else 1
+                place = f"{path}:{min(matches, key=lambda index: abs(index - target))}"
+                if len(matches) > 1:
+                    place += f" (nearest of lines {', '.join(str(index) for index in matches)})"
+                break
+        if place:
+            print(f"FAIL mutants.row_{row['id']}: {row['file']}:{row['line']} no longer holds the "
+                  f"old text, run would change {place}")
+        else:
+            print(f"FAIL mutants.row_{row['id']}: the old text is gone from {folder}")
+    print(f"mutants: {len(rows) - stale} of {len(rows)} rows at their recorded line")
+    return 1 if stale else 0
+
+
 def known_failures():
     """Checks named in the first column of a known-issues table row; they never count as a kill."""
     try:
@@ -368,6 +412,7 @@ def main():
     dropping = sub.add_parser("drop")
     dropping.add_argument("--ids", nargs="+", required=True)
     dropping.add_argument("--reason", required=True)
+    sub.add_parser("check", help="check that every row names the line that holds its old text")
     running = sub.add_parser("run")
     running.add_argument("--build", default="build/mutants")
     running.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
@@ -382,6 +427,8 @@ def main():
     if args.command == "drop":
         drop(args.ids, args.reason)
         return 0
+    if args.command == "check":
+        return check()
     units = args.units.split()
     if not units:
         sys.exit("mutants: FAILED, no unit is enabled (MUTANT_UNITS)")
