@@ -762,6 +762,40 @@ estimate from the same five sums (phases by ``atan2``, the same median flip and 
 94 of 100 within 20 Hz, so the arithmetic loses nothing that could be recovered. ``sweep_low`` and
 ``sweep_high`` report their figures and fail only on a scoreboard error.
 
+Handover statistics
+-------------------
+
+``make test-ffe-stats`` runs ``handover_rate`` as it stands and, beside it, ``handover_stats``, which
+runs 1,000 trials of the same kind at 42 dB-Hz with seeds drawn fresh for every run. The seed is
+printed, and ``FFE_STATS_SEED=<seed>`` repeats a run exactly. The target is not part of
+``make test`` and takes about 16 minutes. Every trial is checked against the reference model as in
+the other tests. ``dv/ffe/handover_stats.py`` then prints each rate within 20 Hz with its 95%
+Wilson interval, and it fails when a figure is missing from a log.
+
+The model also refines the five sums of every trial in a second way, which is not built. It takes
+the products P(k+1) conj(P(k)) of the clipped prompts, negates each one whose phase difference the
+median rule moves by half a cycle, sums them with the weights 2, 3, 3, 2 and takes the CORDIC phase
+of the sum, shifted down to 34 bits. Ten times that phase goes through the same rounding and scale
+as W (``product_phase`` in ``ffe_model.svh``). The summary counts the trials that only one of the two
+estimates puts within 20 Hz and gives the exact McNemar p-value of that split.
+
+============================ ============ ============= ========= ========= =========================
+Estimate                     Within 20 Hz 95% interval  RMS error Worst     Run
+============================ ============ ============= ========= ========= =========================
+Shipped, fixed seed          94 of 100    87.5 to 97.2% 9.5 Hz    23.7 Hz   ``handover_rate``
+Shipped                      966 of 1,000 95.3 to 97.6% 9.2 Hz    31.0 Hz   seed 2578407679
+Summed products (model)      959 of 1,000 94.5 to 97.0% 9.7 Hz    30.0 Hz   seed 2578407679
+Shipped                      968 of 1,000 95.5 to 97.7% 9.2 Hz    32.0 Hz   seed 866904984
+Summed products (model)      958 of 1,000 94.4 to 96.9% 9.8 Hz    39.2 Hz   seed 866904984
+============================ ============ ============= ========= ========= =========================
+
+All figures are from ``make test-ffe-stats``, and a repeat of the first seed gave the same counts.
+The shipped estimate put 16 and 18 trials within 20 Hz that the summed products missed, against 9
+and 8 the other way (p = 0.23 and 0.076). The summed products therefore stay in the model only, and
+the design keeps the weighted mean of the phase differences. In both runs of 1,000 trials the lower
+end of the interval for the shipped estimate lies above 95%, while the fixed-seed 100 trials of
+``handover_rate`` stay at 94.
+
 Directed tests
 --------------
 

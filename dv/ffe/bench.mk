@@ -25,3 +25,19 @@ test-ffe: build-ffe
 	   grep -E "^(PASS|FAIL) " $(FFE_BUILD)/{}.log'
 	@for test in $(FFE_TESTS); do grep -E 'figure|%Error' $(FFE_BUILD)/$$test.log; done
 	@! grep -h -E '^FAIL ' $(addprefix $(FFE_BUILD)/,$(addsuffix .log,$(FFE_TESTS))) >/dev/null
+
+# Handover rate over 1,000 trials with fresh seeds, beside the fixed-seed figure of
+# ffe.handover_rate. Not part of make test. FFE_STATS_SEED repeats an earlier run.
+FFE_STATS_SEED ?=
+FFE_STATS_TRIALS ?= 1000
+
+.PHONY: test-ffe-stats
+
+test-ffe-stats: build-ffe
+	@seed='$(FFE_STATS_SEED)'; [ -n "$$seed" ] || seed=$$(od -An -N4 -tu4 /dev/urandom | tr -d ' '); \
+	echo "ffe: $(FFE_STATS_TRIALS) trials with seed $$seed beside ffe.handover_rate (repeat with FFE_STATS_SEED=$$seed)"; \
+	$(FFE_BUILD)/obj/Vffe_tb +test=handover_rate >$(FFE_BUILD)/stats_handover_rate.log 2>&1 & \
+	stdbuf -oL $(FFE_BUILD)/obj/Vffe_tb +test=handover_stats +seed=$$seed +trials=$(FFE_STATS_TRIALS) +watchdog=400000000 \
+	  2>&1 | tee $(FFE_BUILD)/stats_handover_stats.log | grep --line-buffered -E 'trials done|^(PASS|FAIL)|%Error'; \
+	wait; \
+	python3 dv/ffe/handover_stats.py $(FFE_BUILD)/stats_handover_rate.log $(FFE_BUILD)/stats_handover_stats.log

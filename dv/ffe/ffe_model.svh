@@ -59,6 +59,10 @@ typedef struct {
   int median;
   longint weighted;
   longint correction;
+  // Phase of the summed products, for comparison with the shipped estimate
+  int product_angle;
+  longint product_correction;
+  logic signed [31:0] product_carrier_step;
 } ffe_refine_t;
 
 class FfeModel;
@@ -125,6 +129,55 @@ class FfeModel;
 
   static function longint floor_shift(longint value, int shift);
     return value >>> shift;
+  endfunction
+
+  // Prompt component clipped to the range of a 1 ms sum, sign kept
+  static function longint clip_prompt(logic signed [31:0] value);
+    longint clipped;
+    clipped = longint'(value);
+    if (clipped > (1 << 25) - 1) clipped = (1 << 25) - 1;
+    if (clipped < -((1 << 25) - 1)) clipped = -((1 << 25) - 1);
+    return clipped;
+  endfunction
+
+  static function logic signed [31:0] clamp_carrier(longint value);
+    if (value > 64'sd2147483647) value = 64'sd2147483647;
+    if (value < -64'sd2147483648) value = -64'sd2147483648;
+    return 32'(value);
+  endfunction
+
+  // Weighted phase of the summed products P(k+1) conj(P(k)), each flipped as its phase difference
+  static function int product_phase(dump_t sums[5], int corrected[4], int difference[4]);
+    const int WEIGHTS[4] = '{2, 3, 3, 2};
+    longint i0, q0, i1, q1, re, im, x, y;
+    int angle, shift;
+    x = 0;
+    y = 0;
+    for (int k = 0; k < 4; k++) begin
+      i0 = clip_prompt(sums[k].ip);
+      q0 = clip_prompt(sums[k].qp);
+      i1 = clip_prompt(sums[k+1].ip);
+      q1 = clip_prompt(sums[k+1].qp);
+      re = i1 * i0 + q1 * q0;
+      im = q1 * i0 - i1 * q0;
+      if (corrected[k] != difference[k]) begin
+        re = -re;
+        im = -im;
+      end
+      x += WEIGHTS[k] * re;
+      y += WEIGHTS[k] * im;
+    end
+
+    // Shift both down until they fit 34 bits, so the CORDIC keeps its headroom
+    shift = 0;
+    while ((x >>> shift) >= (longint'(1) << 33) || (x >>> shift) < -(longint'(1) << 33)
+           || (y >>> shift) >= (longint'(1) << 33) || (y >>> shift) < -(longint'(1) << 33))
+      shift++;
+    x = x >>> shift;
+    y = y >>> shift;
+    if (x >= 0) angle = cordic_angle(x, y);
+    else angle = cordic_angle(-x, -y) + (1 << 19);
+    return signed20(angle & 32'h000F_FFFF);
   endfunction
 
   static function logic [31:0] aided_code_step(logic signed [31:0] carrier_step);
@@ -235,11 +288,15 @@ class FfeModel;
         + 2 * result.corrected[3];
     result.correction = (result.weighted * 419840 + (longint'(1) << 23)) >>> 24;
 
+    // Same scale for the summed products, whose phase stands for a tenth of the weighted sum
+    result.product_angle = product_phase(sums, result.corrected, result.difference);
+    result.product_correction = (10 * longint'(result.product_angle) * 419840
+                                 + (longint'(1) << 23)) >>> 24;
+    result.product_carrier_step = clamp_carrier(longint'(frequency) + result.product_correction);
+
     // Refined rates
     refined = longint'(frequency) + result.correction;
-    if (refined > 64'sd2147483647) refined = 64'sd2147483647;
-    if (refined < -64'sd2147483648) refined = -64'sd2147483648;
-    result.carrier_step = 32'(refined);
+    result.carrier_step = clamp_carrier(refined);
     result.code_step = aided_code_step(result.carrier_step);
     return result;
   endfunction

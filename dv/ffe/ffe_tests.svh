@@ -7,6 +7,11 @@ class FfeTests;
   real lowest_correlation = 1.0;
   int float_passed;
   real error_sum;
+  int product_passed;
+  int only_shipped;
+  int only_product;
+  real product_square;
+  real product_worst;
 
   // Run the directed tests well above the detection level, so that a 20 Hz miss there points at
   // the arithmetic and not at a noise draw
@@ -119,6 +124,7 @@ class FfeTests;
     bench.wait_cycles(20);
     case (name)
       "handover_rate": handover_rate();
+      "handover_stats": handover_stats();
       "sweep_low": handover_sweep("sweep_low", 35.0, 38.0);
       "sweep_high": handover_sweep("sweep_high", 40.0, 45.0);
       "bit_edge": bit_edge();
@@ -174,6 +180,11 @@ class FfeTests;
     done_count = 0;
     float_passed = 0;
     error_sum = 0.0;
+    product_passed = 0;
+    only_shipped = 0;
+    only_product = 0;
+    product_square = 0.0;
+    product_worst = 0.0;
     while (done_count < count) begin
       batch = count - done_count > NUM_CHANNELS ? NUM_CHANNELS : count - done_count;
       bench.finished.delete();
@@ -191,6 +202,19 @@ class FfeTests;
         if (run.outcome == mrl_ffe_pkg::OUTCOME_DONE) begin
           sum_square += error * error;
           error_sum += run.frequency_error;
+        end
+
+        // Score the summed-product estimate of the same five sums
+        if (run.outcome == mrl_ffe_pkg::OUTCOME_DONE && run.judged) begin
+          real product_error = (real'(run.refined.product_carrier_step) - run.signal.carrier)
+              * 16.368e6 / 4294967296.0;
+          bit product_within = product_error <= 20.0 && product_error >= -20.0;
+          product_square += product_error * product_error;
+          if (product_error > product_worst) product_worst = product_error;
+          if (-product_error > product_worst) product_worst = -product_error;
+          if (product_within) product_passed++;
+          if (error <= 20.0 && !product_within) only_shipped++;
+          if (error > 20.0 && product_within) only_product++;
         end
         if (run.signal != null && run.sums.size() == 5) begin
           real reference = float_error(run);
@@ -221,6 +245,30 @@ class FfeTests;
     $display("- mean error %0.2f Hz, floating-point estimate from the same sums %0d of 100 within 20 Hz",
              error_sum / 100.0, float_passed);
     finish("handover_rate", passed >= 95, $sformatf("%0d of 100 trials within 20 Hz", passed));
+  endtask
+
+  // Same trials with fresh seeds, scored with the shipped estimate and with the summed products
+  task handover_stats();
+    int passed, count;
+    longint unsigned seed;
+    real rms, worst;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      finish("handover_stats", 0, "no +seed given, so the seeds would not be fresh");
+      return;
+    end
+    if (!$value$plusargs("trials=%d", count)) count = 1000;
+    scene = new(seed);
+    bench.random = new(seed ^ 64'h5DEE_CE66_D1CE_5EED);
+    $display("- seed %0d, %0d trials at 42 dB-Hz", seed, count);
+    trials(42.0, count, passed, rms, worst);
+    $display("- figure: shipped estimate, 42 dB-Hz, %0d of %0d within 20 Hz, rms %0.1f Hz, worst %0.1f Hz",
+             passed, count, rms, worst);
+    $display("- figure: summed products, 42 dB-Hz, %0d of %0d within 20 Hz, rms %0.1f Hz, worst %0.1f Hz",
+             product_passed, count, $sqrt(product_square / real'(count)), product_worst);
+    $display("- figure: %0d trials within 20 Hz only with the shipped estimate, %0d only with the summed products",
+             only_shipped, only_product);
+    finish("handover_stats", passed * 100 >= count * 95, $sformatf(
+           "%0d of %0d trials within 20 Hz, under 95 in 100", passed, count));
   endtask
 
   // Report the pass rate at other levels beside the target
