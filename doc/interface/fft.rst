@@ -29,9 +29,10 @@ Port            Dir   Width   Description
 ``i_flush``     in    1       Advance the pipeline without an input point
 ``o_valid``     out   1       One output point in this cycle
 ``o_first``     out   1       With ``o_valid``, the first output point of a transform
-``o_index``     out   L       Frequency index of the output point (time index for an inverse)
-``o_re``        out   16      Real part of the output point
-``o_im``        out   16      Imaginary part of the output point
+``o_index``     out   L       Frequency index of the output point (time index for an inverse),
+                              held until the next output point
+``o_re``        out   16      Real part of the output point, held until the next output point
+``o_im``        out   16      Imaginary part of the output point, held until the next output point
 =============== ===== ======= ====================================================================
 
 Streaming
@@ -61,8 +62,9 @@ advance of its point 0, with
 which is 24, 45, 78 and 2,079 for N = 16, 32, 64 and 2,048. With an advance in every cycle,
 ``o_first`` therefore follows ``i_first`` by Λ + 1 cycles. To drain the last transform, you give
 Λ advances after its last point, either as flushes or as points of the next transform. ``o_re``,
-``o_im`` and ``o_index`` hold their values between output points. Output point k carries
-``o_index`` = bitrev_L(k), the L-bit reversal of k.
+``o_im`` and ``o_index`` change only in a cycle with ``o_valid`` and hold their values through idle
+cycles and flushes until the next output point. Their values before the first output point after
+reset are not defined. Output point k carries ``o_index`` = bitrev_L(k), the L-bit reversal of k.
 
 While ``i_rst_n`` is low, every point in flight is discarded and ``o_valid`` stays low. A transform
 may start in the first cycle after ``i_rst_n`` returns high. Outputs of transforms that were

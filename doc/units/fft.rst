@@ -151,6 +151,7 @@ Assertion                                 Module                     Checks
 ``a_inverse_held``                        ``mrl_fft``                direction and shift held in a transform
 ``a_input_guard_bit``                     ``mrl_fft``                pre-shifted parts within ±2^14
 ``a_no_overflow``                         ``mrl_fft``                no saturation in any stage
+``a_outputs_held``                        ``mrl_fft``                outputs held between output points
 ``a_output_count``                        ``mrl_fft``                output point 0 always has ``o_first``
 ``a_drain_first_half``                    ``mrl_fft_butterfly``      drain never meets a second half
 ``a_first_at_zero``                       butterfly and multiplier   the first tag arrives at position 0

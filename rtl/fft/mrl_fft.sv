@@ -50,6 +50,7 @@ module mrl_fft #(
   logic        [LOG2_POINTS-1:0] input_count_r;
   logic        [LOG2_POINTS-1:0] output_count_r;
   logic        [LOG2_POINTS-1:0] output_position;
+  logic        [LOG2_POINTS-1:0] shown_position;
 
   // Shift right with round half to even
   function automatic logic signed [DATA_W-1:0] pre_shift(logic signed [DATA_W-1:0] value,
@@ -216,9 +217,12 @@ module mrl_fft #(
     end
   end
 
+  // Hold the index of the last output point until the next one
+  assign shown_position = o_valid ? output_position : output_count_r - 1'b1;
+
   always_comb begin
     for (int k = 0; k < LOG2_POINTS; k++) begin
-      o_index[k] = output_position[LOG2_POINTS-1-k];
+      o_index[k] = shown_position[LOG2_POINTS-1-k];
     end
   end
 
@@ -274,6 +278,12 @@ module mrl_fft #(
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow)
   else $error("mrl_fft: a stage saturated");
+
+  a_outputs_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> $stable(
+      {o_re, o_im, o_index}
+  ))
+  else $error("mrl_fft: an output changed between output points");
 
   a_output_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -176,8 +176,9 @@ module mrl_fft_butterfly #(
     end
   end
 
+  // Load the data only with an output point, so the last stage holds it between points
   always_ff @(posedge i_clk) begin
-    if (i_advance) begin
+    if (i_advance && out_valid) begin
       o_re <= result_re;
       o_im <= result_im;
     end
