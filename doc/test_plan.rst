@@ -1381,7 +1381,7 @@ Test                    What it checks
                         ``EPOCH_READY`` must raise ``o_irq``.
 ``pps_edge``            A width and guard of 16 cycles, a first edge 600 cycles ahead and an offset
                         of 1.5 cycles that applies at once. ``PPS_NEXT`` must show the moved target,
-                        ``o_pps`` must rise within one cycle of the predicted edge and stay high for
+                        ``o_pps`` must rise in exactly the predicted cycle and stay high for
                         16 cycles, ``PPS_EDGE`` must equal the predicted cycle and
                         ``PPS_RESIDUAL`` must read 0x8000. Clearing ``INT_STATUS`` must bring
                         ``o_irq`` low.
@@ -1397,10 +1397,11 @@ the netlist. The simulation has zero delay, because timing is left to static tim
 ====================================== =============== ====== ====== ========
 Run                                    Source          Result Cycles Run time
 ====================================== =============== ====== ====== ========
-``make gate-sim GATE_NETLIST=rtl``     RTL, Verilator  5 PASS 1,169  41 s
+``make gate-sim GATE_NETLIST=rtl``     RTL, Verilator  5 PASS 1,265  77 s
 ``make gate-sim``                      netlist, Icarus 5 PASS 1,265  203 s
 ====================================== =============== ====== ====== ========
 
 Run times include the build. The netlist run used the netlist that ``make synth`` wrote from the
-shipped sources (563,766 cells and 30 SRAM macros). The RTL run was made before every read took its
-wait state, which explains its lower cycle count.
+shipped sources (563,766 cells and 30 SRAM macros). It was made while ``pps_edge`` still accepted a
+rise of ``o_pps`` one cycle either side of the predicted edge, so the exact edge cycle has been
+checked on the RTL only.

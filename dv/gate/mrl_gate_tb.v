@@ -526,13 +526,12 @@ module mrl_gate_tb;
 
     // Let the pulse end
     while (cycle < pps_edge + PPS_WIDTH + 4) @(negedge clk);
-    if (pps_rise_cycle < pps_edge - 1 || pps_rise_cycle > pps_edge + 1) begin
+    if (pps_rise_cycle != pps_edge) begin
       $display("FAIL gate.pps_edge: o_pps rose in cycle %0d, expected %0d", pps_rise_cycle,
                pps_edge);
       pps_errors = pps_errors + 1;
     end else begin
-      $display("gate: o_pps rose in cycle %0d, %0d from the prediction", pps_rise_cycle,
-               pps_rise_cycle - pps_edge);
+      $display("gate: o_pps rose in cycle %0d as predicted", pps_rise_cycle);
     end
     if (pps_fall_cycle - pps_rise_cycle != PPS_WIDTH) begin
       $display("FAIL gate.pps_edge: o_pps high from cycle %0d to %0d, width %0d", pps_rise_cycle,
