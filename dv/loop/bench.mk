@@ -2,8 +2,8 @@
 # COVERAGE_FLAGS and COVERAGE_DIR stay empty except under scripts/coverage.sh
 
 LOOP_BUILD := build/loop
-LOOP_TESTS := model_calibration random bitsync bitsync_saturation lock_hysteresis profile_change idle_restart \
-              bit_fifo reset service_bound jitter
+LOOP_TESTS := model_calibration random random_seed2 random_seed4 bitsync bitsync_saturation lock_hysteresis \
+              profile_change idle_restart bit_fifo reset service_bound jitter
 LOOP_BENCH_FILES := dv/loop/loop_if.sv dv/loop/loop_bench_pkg.sv \
                     dv/loop/loop_tb.sv
 

@@ -94,13 +94,12 @@ class LoopBench;
   longint max_pending_to_commit;
 
   function new(virtual loop_if vif);
+    int plusarg_seed;
     this.vif = vif;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng = new(seed);
-    stat_rng = new(64'(seed) * 7919 + 17);
+    if (!$value$plusargs("seed=%d", plusarg_seed)) plusarg_seed = 1;
+    reseed(plusarg_seed);
     stat_enable = 1;
     model = new();
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) channels[ch] = new(ch, 64'(seed) * 1000 + ch);
     cfg = '0;
     errors = 0;
     first_error = "";
@@ -111,6 +110,14 @@ class LoopBench;
     if (!$value$plusargs("trace=%d", trace)) trace = -1;
     if (!$value$plusargs("reports=%d", max_reports)) max_reports = 10;
     clear_scoreboard();
+  endfunction
+
+  // Restart every random stream from one seed, as +seed does
+  function void reseed(int value);
+    seed = value;
+    rng = new(seed);
+    stat_rng = new(64'(seed) * 7919 + 17);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) channels[ch] = new(ch, 64'(seed) * 1000 + ch);
   endfunction
 
   function void clear_scoreboard();

@@ -774,7 +774,7 @@ task test_service_bound();
 endtask
 
 // Random profiles, settings, signals and channel events, checked on every dump
-task test_random();
+task test_random(string name = "random", bit need_clamps = 0);
   LoopSignal signal;
   loop_init_t stale;
   int stale_inits;
@@ -785,6 +785,7 @@ task test_random();
   int aligns;
   int pushes;
   bit passed;
+  string reason;
   lengths = '{1, 2, 4, 5, 10, 20};
   passed = 1;
   stale_inits = 0;
@@ -856,7 +857,7 @@ task test_random();
       default: ;
     endcase
     if (step % 8 == 7)
-      $display("  loop.random: %.1f s of signal, %0d dumps served, %0d errors", seconds(sample),
+      $display("  loop.%s: %.1f s of signal, %0d dumps served, %0d errors", name, seconds(sample),
                commits, errors);
   end
   aligns = 0;
@@ -865,17 +866,26 @@ task test_random();
     if (committed[i].align) aligns++;
     if (committed[i].push) pushes++;
   end
-  $display("  loop.random: %0d dumps, %0d with edge values, %0d alignments, %0d data bits, %0d lock-lost pulses, %0d stale and %0d wild inits",
-           commits, corner_dumps, aligns, pushes, lock_lost_count, stale_inits, wild_inits);
-  $display("  loop.random: model clamps, %0d of 64-bit integrators and %0d of 32-bit rates",
+  $display("  loop.%s: %0d dumps, %0d with edge values, %0d alignments, %0d data bits, %0d lock-lost pulses, %0d stale and %0d wild inits",
+           name, commits, corner_dumps, aligns, pushes, lock_lost_count, stale_inits, wild_inits);
+  $display("  loop.%s: model clamps, %0d of 64-bit integrators and %0d of 32-bit rates", name,
            LoopModel::clamps_64, LoopModel::clamps_32);
-  $display("  loop.random: %0d status reads, %0d during a service and %0d within 16 cycles after an update",
-           stat_reads, stat_reads_in_service, stat_reads_after_update);
+  $display("  loop.%s: %0d status reads, %0d during a service and %0d within 16 cycles after an update",
+           name, stat_reads, stat_reads_in_service, stat_reads_after_update);
   corner_percent = 0;
-  finish("random", passed && commits > 1000, "too few dumps served");
+
+  // The seeded runs are there to reach the clamps, so a run without both kinds fails
+  reason = "too few dumps served";
+  if (commits > 1000 && need_clamps && (LoopModel::clamps_64 == 0 || LoopModel::clamps_32 == 0)) begin
+    reason = $sformatf("%0d integrator and %0d rate clamps, the run must reach both",
+                       LoopModel::clamps_64, LoopModel::clamps_32);
+    passed = 0;
+  end
+  finish(name, passed && commits > 1000, reason);
 endtask
 
 task run(string test);
+  int run_seed;
   cycle = 0;
   sample = 0;
   frame_phase = 0;
@@ -883,6 +893,10 @@ task run(string test);
   in_reset = 0;
   if (test == "model_calibration" || test == "all") test_model_calibration();
   if (test == "random" || test == "all") test_random();
+  if ($sscanf(test, "random_seed%d", run_seed) == 1) begin
+    reseed(run_seed);
+    test_random(test, 1);
+  end
   if (test == "bitsync" || test == "all") test_bitsync();
   if (test == "bitsync_saturation" || test == "all") test_bitsync_saturation();
   if (test == "lock_hysteresis" || test == "all") test_lock_hysteresis();
