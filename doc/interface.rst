@@ -498,7 +498,8 @@ Loop registers
 
 The loop region starts at 0x400. Its registers are listed in the loop register section that follows,
 with offsets relative to 0x400, and occupy 0x400 to 0x6FF. An address in the region that the section
-does not list is refused, and so is every address from 0x700 to 0x7FF. A ``CMD_ISSUE``
+does not list is refused, the last word of each channel status window (0x51C + 0x20c) included, and
+so is every address from 0x700 to 0x7FF. A ``CMD_ISSUE``
 START with mode TRACK queues the staged ``CMD_CARRIER_STEP`` and ``CMD_CODE_STEP`` as the starting
 rates for ``i_init`` of ``mrl_loop``, tagged with ``CH_STATUS.TAG + 1``, which is the tag the START
 gives the run when it applies. You do not need ``INIT_COMMIT`` to start a track channel.
@@ -512,8 +513,10 @@ a channel sets its ``CH_LOCK_LOST`` bit and ``INT_STATUS.LOCK_LOST``. ``BIT_FIFO
 per-channel status words follow the 64-bit and read rules of the APB section. The lock flags get
 hysteresis from ``LOSE_CONFIG``, whose thresholds apply while a flag is set.
 
-After reset every loop register reads 0, except the ``dump_ms`` field of each profile, which reads 1 in
-the shadow and in use, so a channel dumps every millisecond until you commit profiles.
+After reset the loop registers hold the values of the Reset column of the loop register section.
+The ``dump_ms`` field of each profile reads 1 in the shadow and in use, so a channel dumps every
+millisecond until you commit profiles, and the lock detectors start with windows and thresholds
+derived for that dump length.
 
 Acquisition registers
 =====================

@@ -6,6 +6,7 @@ top=$2
 waivers=syn/lint_waivers.vlt
 
 python3 scripts/check_regs.py
+python3 scripts/lock_thresholds.py --check
 
 echo "lint: verilator -Wall on $list (top $top)"
 verilator --lint-only -Wall --timing "$waivers" -f "$list" --top-module "$top"

@@ -12,26 +12,26 @@ while one is running.
 Register summary
 ----------------
 
-====== =================== ====== ===============================================
-Offset Name                Access Use
-====== =================== ====== ===============================================
-0x00   ACQ_CONTROL         W      start or abort a search
-0x04   ACQ_PRN_MASK        RW     PRNs to search
-0x08   ACQ_CONFIG          RW     coherent time, step, sums, span, options
-0x0C   ACQ_CENTER          RW     Doppler center of the grid
-0x10   ACQ_DETECT          RW     detection ratio and cross-correlation settings
-0x14   ACQ_STATUS          R      search progress
-0x18   ACQ_RESULT_PRN      RW     PRN shown in the result window
-0x20   ACQ_RESULT_FLAGS    R      flags, bin and exponent of the selected entry
-0x24   ACQ_RESULT_CODE     R      code phase of the selected entry
-0x28   ACQ_RESULT_FREQ     R      frequency of the selected entry
-0x2C   ACQ_RESULT_PEAK     R      peak power
-0x30   ACQ_RESULT_SECOND   R      second peak power
-0x34   ACQ_RESULT_BEFORE   R      power one sample before the peak
-0x38   ACQ_RESULT_AFTER    R      power one sample after the peak
-0x3C   ACQ_RESULT_START_LO R      snapshot start index, low word
-0x40   ACQ_RESULT_START_HI R      snapshot start index, high word
-====== =================== ====== ===============================================
+====== =================== ====== ===== ===============================================
+Offset Name                Access Reset Use
+====== =================== ====== ===== ===============================================
+0x00   ACQ_CONTROL         W      0     start or abort a search
+0x04   ACQ_PRN_MASK        RW     0     PRNs to search
+0x08   ACQ_CONFIG          RW     0     coherent time, step, sums, span, options
+0x0C   ACQ_CENTER          RW     0     Doppler center of the grid
+0x10   ACQ_DETECT          RW     0     detection ratio and cross-correlation settings
+0x14   ACQ_STATUS          R      0     search progress
+0x18   ACQ_RESULT_PRN      RW     0     PRN shown in the result window
+0x20   ACQ_RESULT_FLAGS    R      0     flags, bin and exponent of the selected entry
+0x24   ACQ_RESULT_CODE     R      0     code phase of the selected entry
+0x28   ACQ_RESULT_FREQ     R      0     frequency of the selected entry
+0x2C   ACQ_RESULT_PEAK     R      0     peak power
+0x30   ACQ_RESULT_SECOND   R      0     second peak power
+0x34   ACQ_RESULT_BEFORE   R      0     power one sample before the peak
+0x38   ACQ_RESULT_AFTER    R      0     power one sample after the peak
+0x3C   ACQ_RESULT_START_LO R      0     snapshot start index, low word
+0x40   ACQ_RESULT_START_HI R      0     snapshot start index, high word
+====== =================== ====== ===== ===============================================
 
 ACQ_CONTROL
 -----------
@@ -117,7 +117,9 @@ Result window
 search runs, so the register block must register the selection at least one cycle before it
 returns a result word. A result word read in cycle c shows every write to the entry up to cycle
 c − 1. The high word of the
-start index is latched when the low word is read.
+start index is latched when the low word is read. Every result word of an entry that no search has
+written since reset reads 0, and so does ``ACQ_RESULT_START_HI`` before the first read of the low
+word.
 
 ACQ_RESULT_FLAGS:
 

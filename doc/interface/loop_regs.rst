@@ -11,43 +11,44 @@ specification (Tracking loop arithmetic).
 Register summary
 ----------------
 
-=========== ==================== ====== ==================================================
-Offset      Name                 Access Use
-=========== ==================== ====== ==================================================
-0x000+0x20p PROFILEp_ORDER       RW     loop orders and dump length of profile p (p = 0..3)
-0x004+0x20p PROFILEp_PLL_C0      RW     PLL proportional gain
-0x008+0x20p PROFILEp_PLL_C1      RW     PLL gain into the frequency integrator
-0x00C+0x20p PROFILEp_PLL_C2      RW     PLL gain into the rate integrator
-0x010+0x20p PROFILEp_FLL_C1      RW     FLL gain into the frequency integrator
-0x014+0x20p PROFILEp_FLL_C2      RW     FLL gain into the rate integrator
-0x018+0x20p PROFILEp_DLL_C0      RW     DLL proportional gain
-0x01C+0x20p PROFILEp_DLL_C1      RW     DLL gain into the code integrator
-0x080       PROFILE_COMMIT       W      copy all four profile shadows into use
-0x084       LOCK_CONFIG          RW     phase lock window and threshold
-0x088       CN0_CONFIG           RW     C/N0 window and threshold
-0x08C       BITSYNC_CONFIG       RW     bit-sync threshold and margin
-0x090       BIT_FIFO_CONFIG      RW     data-bit FIFO interrupt level
-0x094       BIT_FIFO_POP         R      pop one data bit
-0x098       BIT_FIFO_INDEX_LO    R      end sample index of the popped bit, low word
-0x09C       BIT_FIFO_INDEX_HI    R      end sample index of the popped bit, high word
-0x0A0       BIT_FIFO_STATUS      R      FIFO level
-0x0A4       BIT_FIFO_DROPPED     RW     count of dropped bits
-0x0A8       BIT_FIFO_FLUSH       W      empty the FIFO
-0x0AC       INIT_CARRIER_STEP    RW     starting carrier step of a run
-0x0B0       INIT_CODE_STEP       RW     starting code step of a run
-0x0B4       INIT_COMMIT          W      hand the starting rates to one channel
-0x0C0       LOSE_CONFIG          RW     lose thresholds of both lock detectors
-0x100+0x20c CHc_STATUS           R      lock flags and bit sync of channel c (c = 0..15)
-0x104+0x20c CHc_LOCK_SUM         R      phase lock sum of the last window
-0x108+0x20c CHc_CN0_SUM          R      C/N0 ratio sum of the last window
-0x10C+0x20c CHc_PROMPT_I         R      prompt I of the last dump
-0x110+0x20c CHc_PROMPT_Q         R      prompt Q of the last dump
-0x114+0x20c CHc_CARRIER_STEP     R      carrier step last sent to the channel
-0x118+0x20c CHc_CODE_STEP        R      code step last sent to the channel
-=========== ==================== ====== ==================================================
+=========== ==================== ====== ========== ==================================================
+Offset      Name                 Access Reset      Use
+=========== ==================== ====== ========== ==================================================
+0x000+0x20p PROFILEp_ORDER       RW     0x00010000 loop orders and dump length of profile p (p = 0..3)
+0x004+0x20p PROFILEp_PLL_C0      RW     0          PLL proportional gain
+0x008+0x20p PROFILEp_PLL_C1      RW     0          PLL gain into the frequency integrator
+0x00C+0x20p PROFILEp_PLL_C2      RW     0          PLL gain into the rate integrator
+0x010+0x20p PROFILEp_FLL_C1      RW     0          FLL gain into the frequency integrator
+0x014+0x20p PROFILEp_FLL_C2      RW     0          FLL gain into the rate integrator
+0x018+0x20p PROFILEp_DLL_C0      RW     0          DLL proportional gain
+0x01C+0x20p PROFILEp_DLL_C1      RW     0          DLL gain into the code integrator
+0x080       PROFILE_COMMIT       W      0          copy all four profile shadows into use
+0x084       LOCK_CONFIG          RW     0x593C0014 phase lock window and threshold
+0x088       CN0_CONFIG           RW     0xDE820014 C/N0 window and threshold
+0x08C       BITSYNC_CONFIG       RW     0          bit-sync threshold and margin
+0x090       BIT_FIFO_CONFIG      RW     0          data-bit FIFO interrupt level
+0x094       BIT_FIFO_POP         R      0          pop one data bit
+0x098       BIT_FIFO_INDEX_LO    R      0          end sample index of the popped bit, low word
+0x09C       BIT_FIFO_INDEX_HI    R      0          end sample index of the popped bit, high word
+0x0A0       BIT_FIFO_STATUS      R      0          FIFO level
+0x0A4       BIT_FIFO_DROPPED     RW     0          count of dropped bits
+0x0A8       BIT_FIFO_FLUSH       W      0          empty the FIFO
+0x0AC       INIT_CARRIER_STEP    RW     0          starting carrier step of a run
+0x0B0       INIT_CODE_STEP       RW     0          starting code step of a run
+0x0B4       INIT_COMMIT          W      0          hand the starting rates to one channel
+0x0C0       LOSE_CONFIG          RW     0xBCEC27AD lose thresholds of both lock detectors
+0x100+0x20c CHc_STATUS           R      0          lock flags and bit sync of channel c (c = 0..15)
+0x104+0x20c CHc_LOCK_SUM         R      0          phase lock sum of the last window
+0x108+0x20c CHc_CN0_SUM          R      0          C/N0 ratio sum of the last window
+0x10C+0x20c CHc_PROMPT_I         R      0          prompt I of the last dump
+0x110+0x20c CHc_PROMPT_Q         R      0          prompt Q of the last dump
+0x114+0x20c CHc_CARRIER_STEP     R      0          carrier step last sent to the channel
+0x118+0x20c CHc_CODE_STEP        R      0          code step last sent to the channel
+=========== ==================== ====== ========== ==================================================
 
-The region spans 0x000 to 0x2FF. The word at 0x11C+0x20c is reserved and reads as zero.
-Offsets 0x0B8 and 0x0BC are not mapped.
+The region spans 0x000 to 0x2FF. The last word of each channel window (0x11C+0x20c) and offsets
+0x0B8 and 0x0BC are not mapped, so an access to them is refused like one to any other offset that
+this table does not list.
 
 Loop profiles
 -------------
@@ -98,11 +99,34 @@ BITSYNC_CONFIG 7:0   threshold      sign changes the leading bin must reach, 1 t
 BITSYNC_CONFIG 15:8  margin         lead over the runner-up bin, 0 to 255
 ============== ===== ============== ===================================================
 
-A window length of 0 is treated as 1. Every field resets to 0. A flag that is clear is set when the
-mean ratio of a window reaches the declare threshold, and a flag that is set is cleared when the
-mean ratio falls below the lose threshold. You give the flags hysteresis by writing a lose threshold
-below the declare threshold. With the reset values, phase lock is lost only at a negative mean ratio
-and code lock is never lost, so you must write LOSE_CONFIG before you rely on loss of lock.
+A window length of 0 is treated as 1. A flag that is clear is set when the mean ratio of a window
+reaches the declare threshold, and a flag that is set is cleared when the mean ratio falls below the
+lose threshold. A lose threshold below the declare threshold gives the flags hysteresis.
+
+The lock detector settings reset to values for the reset profile, which dumps every millisecond.
+Both windows are 20 dumps long. Each declare threshold is the mean ratio of a signal at 35 dB-Hz,
+and each lose threshold the mean ratio of a signal 6 dB weaker, so a channel that was declared keeps
+its flags down to about 29 dB-Hz and loses them when its signal disappears.
+
+========================== ========== ===== ======================================
+Field                      Reset      Ratio Level
+========================== ========== ===== ======================================
+lock_window, cn0_window    20               20 dumps or dump pairs
+lock_threshold             22,844     0.697 phase lock ratio at 35 dB-Hz
+lock_lose                  10,157     0.310 phase lock ratio at 29 dB-Hz
+cn0_threshold              56,962     1.738 power ratio at 35 dB-Hz
+cn0_lose                   48,364     1.476 power ratio at 29 dB-Hz
+========================== ========== ===== ======================================
+
+The means are taken for a carrier in phase lock with Gaussian noise on the prompt sums. With
+x = (C/N0)·T, the ratio of the signal power to the noise power of one complex prompt sum over T =
+1 ms, the phase lock ratio has the mean 1 − (1 − e^−x)/x. The power ratio has no closed form because
+of the sign wipe, so ``scripts/lock_thresholds.py`` computes its mean from 10^7 seeded pairs of
+dumps. Noise alone gives a mean phase lock ratio of 0 and a mean power ratio of 43,199, both under
+the lose thresholds. ``make lint`` runs the script and fails if the reset values in
+``include/mrl_regs.h`` differ from its results. The ratios depend on the dump length K only through
+x, so with K ms dumps the same thresholds stand for levels 10·log10(K) dB lower. You should
+therefore write both registers when you commit profiles with longer dumps.
 
 Data-bit FIFO
 -------------

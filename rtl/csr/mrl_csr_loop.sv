@@ -54,6 +54,15 @@ module mrl_csr_loop
   localparam logic [9:0] ADDR_INIT_COMMIT = 10'h0B4;
   localparam logic [9:0] ADDR_LOSE_CONFIG = 10'h0C0;
 
+  // Lock detectors at reset declare at 35 dB-Hz and lose at 29 dB-Hz with 1 ms dumps. The values
+  // come from scripts/lock_thresholds.py, which make lint runs against the register header.
+  localparam logic [WINDOW_W-1:0] LOCK_WINDOW_RESET = WINDOW_W'(20);
+  localparam logic signed [THRESHOLD_W-1:0] LOCK_THRESHOLD_RESET = THRESHOLD_W'(22844);
+  localparam logic signed [THRESHOLD_W-1:0] LOCK_LOSE_RESET = THRESHOLD_W'(10157);
+  localparam logic [WINDOW_W-1:0] CN0_WINDOW_RESET = WINDOW_W'(20);
+  localparam logic [THRESHOLD_W-1:0] CN0_THRESHOLD_RESET = THRESHOLD_W'(56962);
+  localparam logic [THRESHOLD_W-1:0] CN0_LOSE_RESET = THRESHOLD_W'(48364);
+
   loop_profile_t [    NUM_PROFILES-1:0] shadow_r;
   loop_profile_t [    NUM_PROFILES-1:0] profile_r;
   logic          [        WINDOW_W-1:0] lock_window_r;
@@ -110,6 +119,8 @@ module mrl_csr_loop
       known = 1'b0;
     end else if (in_profiles) begin
       known = 1'b1;
+    end else if (in_status && loop_stat_item_e'(offset[4:2]) == STAT_RESERVED) begin
+      known = 1'b0;
     end else if (in_status) begin
       read_only = 1'b1;
     end else begin
@@ -173,12 +184,12 @@ module mrl_csr_loop
         profile_r[p] <= '0;
         profile_r[p].dump_ms <= DUMP_MS_W'(1);
       end
-      lock_window_r <= '0;
-      lock_threshold_r <= '0;
-      lock_lose_r <= '0;
-      cn0_window_r <= '0;
-      cn0_threshold_r <= '0;
-      cn0_lose_r <= '0;
+      lock_window_r <= LOCK_WINDOW_RESET;
+      lock_threshold_r <= LOCK_THRESHOLD_RESET;
+      lock_lose_r <= LOCK_LOSE_RESET;
+      cn0_window_r <= CN0_WINDOW_RESET;
+      cn0_threshold_r <= CN0_THRESHOLD_RESET;
+      cn0_lose_r <= CN0_LOSE_RESET;
       bitsync_threshold_r <= '0;
       bitsync_margin_r <= '0;
       bit_level_r <= '0;
