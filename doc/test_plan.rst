@@ -110,14 +110,14 @@ Tests
      - What it checks
      - Covers
    * - registers
-     - Identification and reset values against the header (44 registers that reset to 0, the
-       profile dump lengths of 1), SCRATCH read and write, sub-word writes, writes to every
-       read-only register, unmapped addresses, addresses past the handover registers and the reserved
-       region (PSLVERR and read data 0), write-only registers reading 0, pops of the empty
-       measurement, event and data-bit FIFOs, refused command opcodes, a command to a busy slot,
-       IDLE replacing a waiting START, START to a running channel, refused epoch period, PPS width
-       and guard, an offset commit while PPS is off, and the cycle and sample counters read in a
-       known access cycle
+     - Identification and reset values against the header (42 registers that reset to 0, the three
+       lock detector settings, the profile dump lengths of 1), SCRATCH read and write, sub-word
+       writes, writes to every read-only register, unmapped addresses, addresses past the handover
+       registers and the reserved region (PSLVERR and read data 0), write-only registers reading 0,
+       pops of the empty measurement, event and data-bit FIFOs, refused command opcodes, a command
+       to a busy slot, IDLE replacing a waiting START, START to a running channel, refused epoch
+       period, PPS width and guard, an offset commit while PPS is off, and the cycle and sample
+       counters read in a known access cycle
      - APB, header
    * - measure
      - 16 channels in track, 12 of them on generated satellites (45 dB-Hz, real IF) and 4 at random
@@ -271,15 +271,43 @@ Tests
        ``CN0_SUM`` whose window holds a normalized prompt I of 0 is printed and not compared,
        because the specification does not define the sign of 0 in the power ratio
      - loss of lock, loop status
+   * - lock_lost_defaults
+     - The sky of lock_lost with the loop profiles and the lock detector settings left at their
+       reset values, so the channels run open loop on the rates of their START and no loop register
+       is written. The three lock registers must read the reset values of the loop register
+       section, which must give windows of at least 2 and lose thresholds above 0 and below the
+       declare thresholds. The satellite of channel 2 is removed half a millisecond after the dump
+       that closes its first phase lock window. Both flags of every channel must be set once each
+       channel has closed its first C/N0 window, and ``o_irq`` (``LOCK_LOST`` only) must rise
+       before the end of channel 2's second C/N0 window, with ``CH_LOCK_LOST`` then reading bit 2
+       alone. The model replay, the bound on the first fall, the ``o_irq`` timing and the status
+       words are checked as in lock_lost
+     - loss of lock, reset
+   * - lock_lost_profiles
+     - The sky of lock_lost with profiles of 1, 2, 1 and 20 ms and the gains of ``close_loops``.
+       Every dump closes its own phase lock window (window 1, thresholds 0.7 and 0.5), and the
+       C/N0 window is 5 pairs with 1.75 and 1.6. Channels 0 and 3 run on the 20 ms profile, so
+       after bit sync their windows restart on an 18 ms dump and again on the first 20 ms dump.
+       Channel 1 starts on profile 0 and gets a PROFILE command to the 2 ms profile once it is bit
+       synced, which applies at its next bit edge. The carrier of channel 0's satellite is turned
+       by a quarter cycle right after that edge, and channel 1's satellite is removed 3 ms after
+       it. Before the edge, every carrier flag and the code flags of channels 1 and 2 must be set.
+       Before the first 20 ms dumps end, ``CH_LOCK_LOST`` must read bit 1 alone with
+       ``INT_STATUS.LOCK_LOST`` and ``o_irq`` set, and after them bits 0 and 1, with the carrier
+       flag of channel 0 clear and those of channels 2 and 3 set. In the model replay, only
+       channels 0 and 1 may lose lock, channel 0 first with a 20 ms dump of profile 3 after the
+       turn, and channel 1 first with a 2 ms dump of profile 1 after the removal. The status words
+       of every channel must equal the model
+     - loss of lock, profiles
    * - reg_reset
      - Four channels are started in track, a measurement record and an event entry are left in their
        FIFOs, every plain read-write register is written with a seeded pattern, PPS is enabled, a PPS
        period committed and both epoch schedules armed (80 registers then read other than their reset
        value in the last run). After a reset in this traffic, every register of the interface specification is read
        through its header offset, each channel and profile copy included: the value of its table, 0 for the write-only
-       registers, the dump length of 1 in every profile, 0x30 in ``HO_STATUS``, and ``TIME_CYCLE_LO``
-       equal to its access cycle. The acquisition registers, which have no reset values in the
-       specification, are read and printed
+       registers, the dump length of 1 in every profile, the lock detector settings of the loop
+       register section, 0 in every acquisition register, 0x30 in ``HO_STATUS``, and
+       ``TIME_CYCLE_LO`` equal to its access cycle
      - APB, reset
    * - reg_readback
      - Every plain read-write register written with all ones, all zeros, two fixed patterns and two
@@ -298,9 +326,24 @@ Tests
      - With every read-write register away from its reset value, a write of ones to every
        read-only register, three partial strobe patterns on every writable register (the start bits
        set in the write-only ones), and a read and a write of every word address that no register
-       occupies (734, the reserved region included) must each give PSLVERR and, for reads, data 0.
-       Every readable register must then read as before
+       occupies (750, the reserved region and the last word of each loop channel window included)
+       must each give PSLVERR and, for reads, data 0. Every readable register must then read as
+       before
      - APB
+   * - reg_refusal_traffic
+     - Four satellites tracked in closed loop as in lock_lost, with 5-dump lock windows, PPS edges
+       about every 3,000 cycles and a periodic epoch every 2,000 samples. Once both flags of every
+       channel are set, six rounds repeat the refusals of reg_refusal (writes to every read-only
+       register, one partial strobe pattern per round on every writable register, a read and a
+       write of every unmapped word), commands with opcodes 0, 6 and 7, a START to a running
+       channel, an epoch period of 31, a one-shot arm on a past index, a period commit below the
+       width plus the guard, an offset commit that crowds the previous edge, and ``PPS_WIDTH`` and
+       ``PPS_GUARD`` writes while enabled. Each must give PSLVERR. After every round, every
+       read-write register and the counters, status words and loss bits that this traffic leaves
+       alone must read as before. Visits, dumps, records, commands and ``o_pps`` are checked
+       against the model throughout, both flags of every channel must still be set at the end,
+       and every PPS edge of the model must appear at the pin
+     - APB, PPS, invariant
    * - reg_wait_states
      - ``o_pready`` in the access cycle of the APB table for a read of every register (second cycle,
        third for ``MEAS_DATA``, empty and with 86 words of a record), a write of every read-write and
@@ -494,8 +537,10 @@ the cycle and sample counters and the event stamps taken from the cycle counter 
 way. ``EPOCH_NEXT``, ``PPS_NEXT`` and ``PPS_EDGE`` are read only far from a carry.
 
 The loop gains of the closed-loop tests are small values chosen to move the rates, not a tuned
-design, so the tests check that every NCO phase follows the updates bit-exactly. Only lock_lost
-checks that channels hold lock, at 1 ms dumps for about 20 ms. Tracking quality is measured by the loop unit bench. Apart from
+design, so the tests check that every NCO phase follows the updates bit-exactly. Only the three
+lock tests and reg_refusal_traffic check that channels hold lock, for 10 to 42 ms of signal, and
+only lock_lost_profiles does so on 2 ms and 20 ms dumps. Tracking quality is measured by the loop
+unit bench. Apart from
 handover_cmd_refusal, the tests start every channel in track mode, so acquire-mode dumps and the
 handover unit are left to the end-to-end bench.
 

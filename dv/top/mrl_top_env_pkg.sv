@@ -279,7 +279,8 @@ package mrl_top_env_pkg;
       data = apb.vif.pwdata;
 
       // Place a flush against the copy windows b + 6 to b + 91 of the taken epochs
-      if (apb.vif.paddr == regs.address("MEAS_CONTROL") && regs.get_field("MEAS_CONTROL_FLUSH", data)) begin
+      if (apb.vif.paddr == regs.address("MEAS_CONTROL") && regs.get_field("MEAS_CONTROL_FLUSH", data) &&
+          !apb.vif.pslverr) begin
         bit copying;
         copying = 0;
         foreach (epoch_strobes[k]) begin

@@ -13,7 +13,6 @@
       int index;
       reg_access_e access;
       bit [31:0] reset;
-      bit reset_given;
       bit [31:0] readback;
       bit directed;
       bit live;
@@ -28,13 +27,17 @@
     localparam bit [11:0] LOOP_CH_STRIDE = 12'h020;
     localparam int MEAS_POP_WAIT_STATES = 2;
     localparam int COMMIT_WAIT_STATES = 1;
+    localparam bit [31:0] LOOP_LOCK_CONFIG_RESET = 32'h593C_0014;
+    localparam bit [31:0] LOOP_CN0_CONFIG_RESET = 32'hDE82_0014;
+    localparam bit [31:0] LOOP_LOSE_CONFIG_RESET = 32'hBCEC_27AD;
 
     // Issue a START to channel 1 through CMD_ISSUE, and set bit 0 of ACQ_CONTROL and HO_REQUEST
     localparam bit [31:0] SUB_WORD_ACTION = 32'h0000_0201;
+    localparam bit [31:0] REFUSED_OPS[3] = '{0, 6, 7};
 
     function void add_reg(string name, reg_access_e access, bit [31:0] reset, bit [31:0] readback,
-                          int index = -1, bit directed = 0, bit live = 0, bit reset_given = 1);
-      reg_map.push_back('{name: name, index: index, access: access, reset: reset, reset_given: reset_given,
+                          int index = -1, bit directed = 0, bit live = 0);
+      reg_map.push_back('{name: name, index: index, access: access, reset: reset,
                           readback: readback, directed: directed, live: live});
     endfunction
 
@@ -123,14 +126,14 @@
       add_reg("MEAS_CONTROL", ACCESS_RW, 0, 32'h0000_01FF);
       add_reg("MEAS_STATUS", ACCESS_R, 0, 0);
 
-      // Add the loop registers, which read 0 after reset except dump_ms
+      // Add the loop registers, which read 0 after reset except dump_ms and the lock detector settings
       coefficients = '{"PLL_C0", "PLL_C1", "PLL_C2", "FLL_C1", "FLL_C2", "DLL_C0", "DLL_C1"};
       add_indexed("LOOP_PROFILE_ORDER", NUM_PROFILES, ACCESS_RW, 32'h0001_0000, 32'h001F_0333);
       foreach (coefficients[k])
         add_indexed({"LOOP_PROFILE_", coefficients[k]}, NUM_PROFILES, ACCESS_RW, 0, 32'h001F_FFFF);
       add_reg("LOOP_PROFILE_COMMIT", ACCESS_W, 0, 0, .directed(1));
-      add_reg("LOOP_LOCK_CONFIG", ACCESS_RW, 0, 32'hFFFF_00FF);
-      add_reg("LOOP_CN0_CONFIG", ACCESS_RW, 0, 32'hFFFF_00FF);
+      add_reg("LOOP_LOCK_CONFIG", ACCESS_RW, LOOP_LOCK_CONFIG_RESET, 32'hFFFF_00FF);
+      add_reg("LOOP_CN0_CONFIG", ACCESS_RW, LOOP_CN0_CONFIG_RESET, 32'hFFFF_00FF);
       add_reg("LOOP_BITSYNC_CONFIG", ACCESS_RW, 0, 32'h0000_FFFF);
       add_reg("LOOP_BIT_FIFO_CONFIG", ACCESS_RW, 0, 32'h0000_00FF);
       add_reg("LOOP_BIT_FIFO_POP", ACCESS_R, 0, 0);
@@ -142,20 +145,20 @@
       add_reg("LOOP_INIT_CARRIER_STEP", ACCESS_RW, 0, 32'hFFFF_FFFF);
       add_reg("LOOP_INIT_CODE_STEP", ACCESS_RW, 0, 32'hFFFF_FFFF);
       add_reg("LOOP_INIT_COMMIT", ACCESS_W, 0, 0, .directed(1));
-      add_reg("LOOP_LOSE_CONFIG", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("LOOP_LOSE_CONFIG", ACCESS_RW, LOOP_LOSE_CONFIG_RESET, 32'hFFFF_FFFF);
       loop_channel = '{"STATUS", "LOCK_SUM", "CN0_SUM", "PROMPT_I", "PROMPT_Q", "CARRIER_STEP", "CODE_STEP"};
       foreach (loop_channel[k]) add_indexed({"LOOP_CH_", loop_channel[k]}, NUM_CHANNELS, ACCESS_R, 0, 0);
 
-      // Add the acquisition registers, whose table gives no reset values
-      add_reg("ACQ_CONTROL", ACCESS_W, 0, 0, .directed(1), .reset_given(0));
-      add_reg("ACQ_PRN_MASK", ACCESS_RW, 0, 32'hFFFF_FFFF, .reset_given(0));
-      add_reg("ACQ_CONFIG", ACCESS_RW, 0, 32'h0003_FFFF, .reset_given(0));
-      add_reg("ACQ_CENTER", ACCESS_RW, 0, 32'hFFFF_FFFF, .reset_given(0));
-      add_reg("ACQ_DETECT", ACCESS_RW, 0, 32'h00FF_0FFF, .reset_given(0));
-      add_reg("ACQ_STATUS", ACCESS_R, 0, 0, .reset_given(0));
-      add_reg("ACQ_RESULT_PRN", ACCESS_RW, 0, 32'h0000_001F, .reset_given(0));
+      // Add the acquisition registers
+      add_reg("ACQ_CONTROL", ACCESS_W, 0, 0, .directed(1));
+      add_reg("ACQ_PRN_MASK", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("ACQ_CONFIG", ACCESS_RW, 0, 32'h0003_FFFF);
+      add_reg("ACQ_CENTER", ACCESS_RW, 0, 32'hFFFF_FFFF);
+      add_reg("ACQ_DETECT", ACCESS_RW, 0, 32'h00FF_0FFF);
+      add_reg("ACQ_STATUS", ACCESS_R, 0, 0);
+      add_reg("ACQ_RESULT_PRN", ACCESS_RW, 0, 32'h0000_001F);
       results = '{"FLAGS", "CODE", "FREQ", "PEAK", "SECOND", "BEFORE", "AFTER", "START_LO", "START_HI"};
-      foreach (results[k]) add_reg({"ACQ_RESULT_", results[k]}, ACCESS_R, 0, 0, .reset_given(0));
+      foreach (results[k]) add_reg({"ACQ_RESULT_", results[k]}, ACCESS_R, 0, 0);
 
       // Add the handover registers
       add_reg("HO_TARGET", ACCESS_RW, 0, 32'h0033_0F1F);
@@ -174,11 +177,10 @@
       return entry.index < 0 ? entry.name : $sformatf("%s(%0d)", entry.name, entry.index);
     endfunction
 
-    // List the word addresses that no register occupies, less the reserved loop status words
+    // List the word addresses that no register occupies
     function void unmapped_addresses(output bit [11:0] addresses[$]);
       bit mapped[bit [11:0]];
       foreach (reg_map[k]) mapped[reg_address(reg_map[k])] = 1;
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) mapped[LOOP_RESERVED_FIRST+12'(ch)*LOOP_CH_STRIDE] = 1;
       addresses.delete();
       for (int word = 0; word < 1024; word++)
         if (!mapped.exists(12'(word * 4))) addresses.push_back(12'(word * 4));
@@ -255,7 +257,7 @@
       // Count the registers that no longer read their reset value
       moved = 0;
       foreach (reg_map[k]) begin
-        if (reg_map[k].access == ACCESS_W || reg_map[k].live || !reg_map[k].reset_given) continue;
+        if (reg_map[k].access == ACCESS_W || reg_map[k].live) continue;
         reg_access(reg_label(reg_map[k]), 0, reg_address(reg_map[k]), data, 0);
         if (data != reg_map[k].reset) moved++;
       end
@@ -274,7 +276,6 @@
       check_pps = 1;
       foreach (reg_map[k]) begin
         reg_entry_t entry;
-        bit [31:0] data;
         entry = reg_map[k];
         if (entry.live) begin
           item = '{write: 0, address: reg_address(entry), strobe: 4'h0, default: 0};
@@ -282,12 +283,8 @@
           expect_equal({reg_label(entry), " PSLVERR"}, item.error, 0);
           expect_equal({reg_label(entry), " after reset (its first access cycle)"}, item.data,
                        item.setup_cycle + 1 - origin);
-        end else if (entry.access == ACCESS_W || entry.reset_given) begin
-          reg_read_check(entry, entry.access == ACCESS_W ? 0 : entry.reset, "after reset");
         end else begin
-          reg_access(reg_label(entry), 0, reg_address(entry), data, 0);
-          $display("  top.reg_reset: %s reads 0x%08h (the specification gives no reset value)",
-                   reg_label(entry), data);
+          reg_read_check(entry, entry.access == ACCESS_W ? 0 : entry.reset, "after reset");
         end
       end
     endtask
@@ -473,9 +470,17 @@
         end
       end
 
-      // Read and write every unmapped word, the reserved region included
+      // Read and write every unmapped word, the reserved region and the last word of each loop channel window included
       unmapped_addresses(addresses);
       $display("  top.reg_refusal: %0d unmapped word addresses", addresses.size());
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        bit [11:0] reserved[$];
+        reserved = addresses.find_first with (item == LOOP_RESERVED_FIRST + 12'(ch) * LOOP_CH_STRIDE);
+        checks++;
+        if (reserved.size() == 0)
+          fail($sformatf("loop channel %0d: word 0x%03h is not in the unmapped list", ch,
+                         LOOP_RESERVED_FIRST + 12'(ch) * LOOP_CH_STRIDE));
+      end
       foreach (addresses[k]) begin
         reg_access("(unmapped)", 0, addresses[k], data, 1);
         checks++;
@@ -483,16 +488,181 @@
         data = 32'hFFFF_FFFF;
         reg_access("(unmapped)", 1, addresses[k], data, 1);
       end
-
-      // Read the reserved word of every loop channel window as zero
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        apb_transfer_t item;
-        item = '{write: 0, address: LOOP_RESERVED_FIRST + 12'(ch) * LOOP_CH_STRIDE, strobe: 4'h0, default: 0};
-        apb.transfer(item);
-        expect_equal($sformatf("reserved loop word 0x%03h", item.address), item.data, 0);
-        if (ch == 0) $display("  top.reg_refusal: reserved loop word read with PSLVERR %b (not judged)", item.error);
-      end
       compare_snapshot(saved, "after the refused accesses");
+    endtask
+
+    // Repeat the refused accesses while channels track, epochs fall and PPS edges run
+    task test_reg_refusal_traffic();
+      localparam int ROUNDS = 6;
+      localparam int EPOCH_SPACING = 2000;
+      localparam longint PPS_LIMIT = (40 + 64) * 65536;
+      longint starts[LOCK_CHANNELS];
+      bit [31:0] saved[$];
+      bit [11:0] addresses[$];
+      bit [31:0] data;
+      bit carrier, code, refused, expected;
+      int count, accesses;
+      longint pps_start;
+      build_reg_map();
+
+      // Track four satellites in closed loop with lock detectors that decide within a few ms
+      lock_settings = '{lock_window: 5, lock_declare: LOCK_DECLARE, lock_lose: LOCK_LOSE,
+                        cn0_window: CN0_WINDOW, cn0_declare: CN0_DECLARE, cn0_lose: CN0_LOSE};
+      place_lock_sky(starts);
+      program_dump_lengths('{1, 1, 1, 1});
+      write_reg("LOOP_BITSYNC_CONFIG", regs.put_field("LOOP_BITSYNC_CONFIG_THRESHOLD", 1) |
+                                       regs.put_field("LOOP_BITSYNC_CONFIG_MARGIN", 1));
+      write_lock_settings();
+      stream_on = 1;
+      wait_cycles(40);
+      start_lock_channels(starts, '{0, 1, 2, 3}, 1);
+
+      // Run PPS edges about every 3,000 cycles
+      write_reg("PPS_WIDTH", 40);
+      timing.pps_width = 40;
+      write_reg("PPS_GUARD", 64);
+      timing.pps_guard = 64;
+      pps_commit(0, 3000 * 65536 + 24250);
+      pps_start = now() + 400;
+      write_reg("PPS_START_LO", pps_start[31:0]);
+      write_reg("PPS_START_HI", pps_start[63:32]);
+      regs.write("PPS_CONTROL", 1, refused);
+      expect_equal("PPS enable PSLVERR", refused, timing.write_pps_enable(1, pps_start, last_access()));
+
+      // Leave a past index in the one-shot registers for the refused arms below
+      write_reg("EPOCH_ONESHOT_LO", 32'(starts[0]));
+      write_reg("EPOCH_ONESHOT_HI", 0);
+      timing.oneshot_index = 64'(starts[0]);
+
+      // Wait for lock on every channel, then take a periodic epoch every 2,000 samples
+      wait_sample(64'(starts[LOCK_CHANNELS-1] + 8 * SAMPLES_PER_MS));
+      for (int ch = 0; ch < LOCK_CHANNELS; ch++) begin
+        read_lock_flags(ch, carrier, code);
+        expect_equal($sformatf("channel %0d flags before the refused accesses", ch), {carrier, code}, 2'b11);
+      end
+      arm_periodic(next_index + 500, EPOCH_SPACING);
+      holding_snapshot(saved);
+      unmapped_addresses(addresses);
+      accesses = 0;
+
+      for (int round = 0; round < ROUNDS; round++) begin
+        // Write ones to every read-only register
+        foreach (reg_map[k]) begin
+          if (reg_map[k].access != ACCESS_R) continue;
+          data = 32'hFFFF_FFFF;
+          reg_access({reg_label(reg_map[k]), " (read-only)"}, 1, reg_address(reg_map[k]), data, 1);
+          accesses++;
+        end
+        drain_records(count);
+
+        // Write every writable register with partial strobes, with the action bits set in write-only ones
+        foreach (reg_map[k]) begin
+          if (reg_map[k].access == ACCESS_R) continue;
+          data = reg_map[k].access == ACCESS_W ? SUB_WORD_ACTION : 32'h0F0F_F0F0;
+          reg_access({reg_label(reg_map[k]), " (sub-word)"}, 1, reg_address(reg_map[k]), data, 1, -1,
+                     round % 2 == 0 ? 4'b0111 : 4'b0001);
+          accesses++;
+        end
+        drain_records(count);
+
+        // Read and write every unmapped word
+        foreach (addresses[k]) begin
+          reg_access("(unmapped)", 0, addresses[k], data, 1);
+          checks++;
+          if (data !== 0) fail($sformatf("read 0x%03h (unmapped): 0x%08h, expected 0", addresses[k], data));
+          data = 32'hFFFF_FFFF;
+          reg_access("(unmapped)", 1, addresses[k], data, 1);
+          accesses += 2;
+          if (k % 128 == 127) drain_records(count);
+        end
+        drain_records(count);
+
+        // Refuse commands with a reserved opcode and a START to a running channel
+        foreach (REFUSED_OPS[j]) begin
+          write_expect("CMD_ISSUE", regs.put_field("CMD_ISSUE_CHANNEL", 32'((round + j) % NUM_CHANNELS)) |
+                                    regs.put_field("CMD_ISSUE_OP", REFUSED_OPS[j]), 1, "(reserved opcode)");
+          accesses++;
+        end
+        write_expect("CMD_ISSUE", regs.put_field("CMD_ISSUE_CHANNEL", 32'(round % LOCK_CHANNELS)) |
+                                  regs.put_field("CMD_ISSUE_OP", 32'(CMD_START)), 1, "(START to a running channel)");
+        accesses++;
+
+        // Refuse an epoch period below 32 and a one-shot arm on a past index
+        write_expect("EPOCH_PERIOD", 31, 1, "(below 32)");
+        regs.write("EPOCH_CONTROL", regs.put_field("EPOCH_CONTROL_PERIODIC", 1) |
+                   regs.put_field("EPOCH_CONTROL_ONESHOT", 1), refused);
+        expected = timing.write_epoch_control(1, 1, apply_index(last_access()));
+        checks++;
+        if (!refused || refused != expected)
+          fail($sformatf("one-shot arm on a past index: PSLVERR %b, model %b", refused, expected));
+        accesses += 2;
+
+        // Refuse PPS commits and width and guard writes while enabled
+        pps_wait_quiet();
+        pps_commit(0, PPS_LIMIT - 1);
+        pps_wait_quiet();
+        pps_commit(1, -(timing.interval - PPS_LIMIT) - 65536 * longint'(rng.range(1, 50)));
+        write_expect("PPS_WIDTH", 50, 1, "(while enabled)");
+        write_expect("PPS_GUARD", 80, 1, "(while enabled)");
+        accesses += 4;
+
+        // Let the traffic run and compare everything that must hold still
+        wait_cycles(rng.range(8000, 16000));
+        drain_records(count);
+        compare_holding(saved, $sformatf("after round %0d of refused accesses", round));
+        $display("[%0d] round %0d: %0d refused accesses, %0d records, %0d PPS edges so far", now(), round,
+                 accesses, records_checked, timing.edges.size());
+      end
+
+      // Check lock, samples, records and edges at the end
+      for (int ch = 0; ch < LOCK_CHANNELS; ch++) begin
+        read_lock_flags(ch, carrier, code);
+        expect_equal($sformatf("channel %0d flags after the refused accesses", ch), {carrier, code}, 2'b11);
+      end
+      stop_epochs();
+      wait_cycles(400);
+      drain_records(count);
+      write_reg("PPS_CONTROL", 0);
+      void'(timing.write_pps_enable(0, 0, 0));
+      wait_cycles(60);
+      expect_equal("PPS edges seen", pps_edges_seen, timing.edges.size());
+      pps_edges_seen = 0;
+      expect_equal("visit errors", visit_errors, 0);
+      expect_equal("dump errors", dump_errors, 0);
+      checks++;
+      if (records_checked < ROUNDS) fail($sformatf("only %0d records", records_checked));
+    endtask
+
+    // Registers that hold their value while channels track, epochs fall and PPS edges run
+    function bit holds_under_traffic(reg_entry_t entry);
+      if (entry.access == ACCESS_RW) return 1;
+      return entry.name inside {"ID", "VERSION", "FE_OVERRUN_COUNT", "EPOCH_DROPPED", "EVENT_STAMP_LO",
+                                "EVENT_STAMP_HI", "EVENT_LEVEL", "EVENT_MERGED", "EVENT_DROPPED", "CH_LATE_START",
+                                "CH_LOCK_LOST", "LOOP_BIT_FIFO_STATUS", "ACQ_STATUS", "ACQ_RESULT_FLAGS",
+                                "ACQ_RESULT_CODE", "ACQ_RESULT_FREQ", "ACQ_RESULT_PEAK", "ACQ_RESULT_SECOND",
+                                "ACQ_RESULT_BEFORE", "ACQ_RESULT_AFTER", "ACQ_RESULT_START_LO", "HO_STATUS",
+                                "HO_CH_STATUS"};
+    endfunction
+
+    task holding_snapshot(output bit [31:0] values[$]);
+      values.delete();
+      foreach (reg_map[k]) begin
+        bit [31:0] data;
+        data = 0;
+        if (holds_under_traffic(reg_map[k])) reg_access(reg_label(reg_map[k]), 0, reg_address(reg_map[k]), data, 0);
+        values.push_back(data);
+      end
+    endtask
+
+    task compare_holding(bit [31:0] saved[$], string what);
+      bit [31:0] current[$];
+      holding_snapshot(current);
+      foreach (reg_map[k]) begin
+        if (!holds_under_traffic(reg_map[k])) continue;
+        checks++;
+        if (current[k] !== saved[k])
+          fail($sformatf("%s %s: 0x%08h, was 0x%08h", reg_label(reg_map[k]), what, current[k], saved[k]));
+      end
     endtask
 
     // Read every register that holds its value without traffic

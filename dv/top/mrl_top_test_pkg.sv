@@ -22,8 +22,9 @@ package mrl_top_test_pkg;
                     "init_commit_busy", "pps_reenable", "handover_cmd_refusal", "data_bits_short",
                     "data_bits_long"};
       all_tests = {all_tests, "hold_reset", "counter_carry"};
-      all_tests = {all_tests, "lock_lost"};
-      all_tests = {all_tests, "reg_reset", "reg_readback", "reg_refusal", "reg_wait_states", "reg_pps_commit_wait"};
+      all_tests = {all_tests, "lock_lost", "lock_lost_defaults", "lock_lost_profiles"};
+      all_tests = {all_tests, "reg_reset", "reg_readback", "reg_refusal", "reg_refusal_traffic", "reg_wait_states",
+                   "reg_pps_commit_wait"};
     endfunction
 
     task run_named(string names);
@@ -73,9 +74,12 @@ package mrl_top_test_pkg;
         "hold_reset": test_hold_reset();
         "counter_carry": test_counter_carry();
         "lock_lost": test_lock_lost();
+        "lock_lost_defaults": test_lock_lost_defaults();
+        "lock_lost_profiles": test_lock_lost_profiles();
         "reg_reset": test_reg_reset();
         "reg_readback": test_reg_readback();
         "reg_refusal": test_reg_refusal();
+        "reg_refusal_traffic": test_reg_refusal_traffic();
         "reg_wait_states": test_reg_wait_states();
         "reg_pps_commit_wait": test_reg_pps_commit_wait();
         "data_bits_short": test_data_bits('{1, 2, 4, 5});
@@ -288,8 +292,7 @@ package mrl_top_test_pkg;
                      "EVENT_CONTROL", "EVENT_MERGED", "EVENT_DROPPED", "CMD_SEED", "CMD_START_LO",
                      "CMD_START_HI", "CMD_CODE_PHASE", "CMD_CARRIER_STEP", "CMD_CARRIER_PHASE",
                      "CMD_CONFIG", "CH_BUSY", "CH_LATE_START", "CH_LOCK_LOST", "MEAS_LEVEL",
-                     "MEAS_CONTROL", "MEAS_STATUS", "LOOP_LOCK_CONFIG", "LOOP_CN0_CONFIG",
-                     "LOOP_BITSYNC_CONFIG", "LOOP_BIT_FIFO_STATUS"};
+                     "MEAS_CONTROL", "MEAS_STATUS", "LOOP_BITSYNC_CONFIG", "LOOP_BIT_FIFO_STATUS"};
 
       // Check identification against the header
       read_expect("ID", 32'(regs.value("ID_VALUE")), "identification");
@@ -302,6 +305,9 @@ package mrl_top_test_pkg;
       read_expect("PPS_PERIOD_LO", 32'(regs.value("PPS_PERIOD_LO_RESET")));
       read_expect("PPS_PERIOD_HI", 32'(regs.value("PPS_PERIOD_HI_RESET")));
       read_expect("CMD_CODE_STEP", 32'(regs.value("CMD_CODE_STEP_RESET")));
+      read_expect("LOOP_LOCK_CONFIG", 32'(regs.value("LOOP_LOCK_CONFIG_RESET")));
+      read_expect("LOOP_CN0_CONFIG", 32'(regs.value("LOOP_CN0_CONFIG_RESET")));
+      read_expect("LOOP_LOSE_CONFIG", 32'(regs.value("LOOP_LOSE_CONFIG_RESET")));
       foreach (zero_reset[k]) read_expect(zero_reset[k], 0, "after reset");
       for (int p = 0; p < NUM_PROFILES; p++) begin
         apb.read(regs.indexed("LOOP_PROFILE_ORDER", p), data, error);
