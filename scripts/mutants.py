@@ -161,14 +161,29 @@ def known_failures():
         return set()
 
 
-def equivalence_proof(row, formal):
-    """Name the passing equivalence proof of a surviving row, or say why it does not count."""
+def read_proofs():
     try:
         with open(PROOFS) as handle:
             lines = [line for line in handle if not line.startswith("#")]
     except OSError:
-        return "", ""
-    proofs = {proof["id"]: proof for proof in csv.DictReader(lines, delimiter="\t")}
+        return {}
+    return {proof["id"]: proof for proof in csv.DictReader(lines, delimiter="\t")}
+
+
+def judged_by_proof(row):
+    """Tell whether the proof table takes the row's verdict from its proof alone, without a run."""
+    proof = read_proofs().get(row["id"])
+    if proof is None:
+        return False
+    simulate = (proof.get("simulate") or "").strip()
+    if simulate not in ("yes", "no"):
+        sys.exit(f"mutants: FAILED, the simulate column of row {row['id']} in {PROOFS} is '{simulate}'")
+    return simulate == "no"
+
+
+def equivalence_proof(row, formal):
+    """Name the passing equivalence proof of a surviving row, or say why it does not count."""
+    proofs = read_proofs()
     if row["id"] not in proofs:
         return "", ""
     name = f"formal.mutant_{row['id']}"
@@ -303,6 +318,13 @@ def run(build, units, only, jobs, formal):
         rows = [row for row in rows if row["id"] in only]
     if not rows:
         sys.exit("mutants: FAILED, no rows to run")
+
+    # Leave out the rows whose verdict is their equivalence proof
+    proof_only = [row for row in rows if judged_by_proof(row)]
+    rows = [row for row in rows if not judged_by_proof(row)]
+    for row in proof_only:
+        print(f"mutant {row['id']}: not simulated, judged by formal.mutant_{row['id']} "
+              f"({row['test']} exercises its line)", flush=True)
     os.makedirs(build, exist_ok=True)
     tracked = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
 
@@ -321,7 +343,7 @@ def run(build, units, only, jobs, formal):
         lines[-1] += f" ({time.monotonic() - start:.0f} s)"
         return outcome, lines
 
-    outcomes = {}
+    outcomes = {row["id"]: "survived" for row in proof_only}
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {pool.submit(timed, row): row["id"] for row in rows}
@@ -336,18 +358,21 @@ def run(build, units, only, jobs, formal):
     survived = sorted((key for key, value in outcomes.items() if value == "survived"), key=int)
     errors = sorted((key for key, value in outcomes.items() if value == "error"), key=int)
     print(f"mutants: {killed} killed, {len(survived)} survived {survived}, "
-          f"{len(errors)} did not run {errors}, of {len(rows)} in {time.monotonic() - started:.0f} s")
+          f"{len(errors)} did not run {errors}, of {len(rows) + len(proof_only)} "
+          f"({len(proof_only)} not simulated) in {time.monotonic() - started:.0f} s")
 
     # Accept a survivor whose equivalence proof passed in make formal
-    by_id = {row["id"]: row for row in rows}
+    by_id = {row["id"]: row for row in rows + proof_only}
     proven = []
+    unsimulated = {row["id"] for row in proof_only}
     for key in survived:
         proof, note = equivalence_proof(by_id[key], formal)
+        verdict = "not simulated" if key in unsimulated else "SURVIVED"
         if proof:
             proven.append(key)
-            print(f"mutant {key}: SURVIVED, proven equivalent by {proof}")
-        elif note:
-            print(f"mutant {key}: SURVIVED, not proven: {note}")
+            print(f"mutant {key}: {verdict}, proven equivalent by {proof}")
+        else:
+            print(f"mutant {key}: {verdict}, not proven: {note or 'no proof in ' + PROOFS}")
     known = known_failures()
     open_rows = [key for key in survived + errors if key not in proven and f"mutants.{key}" not in known]
     for key in survived + errors:
