@@ -540,9 +540,18 @@ The loop gains of the closed-loop tests are small values chosen to move the rate
 design, so the tests check that every NCO phase follows the updates bit-exactly. Only the three
 lock tests and reg_refusal_traffic check that channels hold lock, for 10 to 42 ms of signal, and
 only lock_lost_profiles does so on 2 ms and 20 ms dumps. Tracking quality is measured by the loop
-unit bench. Apart from
-handover_cmd_refusal, the tests start every channel in track mode, so acquire-mode dumps and the
-handover unit are left to the end-to-end bench.
+unit bench. Apart from handover_cmd_refusal, the tests start every channel in track mode, so
+acquire-mode dumps and the handover unit are left to the end-to-end bench.
+
+No top-level test overflows the data-bit FIFO, because no sample-level run within the limit of
+60 ms of signal can. A channel counts a sign change from its second dump on, which ends about 1 ms
+after its start, and its alignment applies at the first ms boundary at least 1,024 samples later,
+so the earliest whole bit opens about 2 ms after the start. Whole bits then end every 20 ms, and the
+third one 62 ms after the start at the earliest. Each of the 16 channels can therefore push at
+most two bits, and a channel on a real satellite, whose bit edges are the satellite's, only one.
+32 bits fill the 32 entries without a drop, so the 33rd push that would count in
+``LOOP_BIT_FIFO_DROPPED`` and set ``INT_STATUS.BIT_OVERFLOW`` never comes. The loop bench checks
+the overflow at the ports of ``mrl_loop`` (``loop.bit_fifo``).
 
 Unit and block benches
 ======================
@@ -685,6 +694,10 @@ random               16 channels for 2 s of signal with random profiles (orders 
                      sums, spacing value 3). Some restarts get an init with a stale tag, which
                      must never be used, or an init at the extreme rates, which drives the
                      64-bit integrators and the 32-bit rates into their clamps.
+random_seed2,        The random test again with every random stream restarted from seed 2 or 4,
+random_seed4         as ``+seed`` does. The default seed reaches too few clamps, so each of these
+                     runs fails unless it clamps at least one 64-bit integrator and one 32-bit
+                     rate.
 bitsync              For dump lengths 1, 2, 4, 5, 10 and 20 ms: the alignment lands on the bin
                      of the signal's bit edge, after alignment no dump covers more than 16
                      samples of a second data bit, and at least 50 data bits per length match
@@ -726,7 +739,10 @@ and at most 3,253 cycles from a mailbox to its update.
 The suite needs about 140 s of processor time, which ``make test-loop`` spreads over two
 simulations at a time. The jitter test takes about 40 s, random 30 s, idle_restart and
 service_bound 15 s each, profile_change 12 s, reset 7 s, bitsync and bitsync_saturation 5 s each
-and the rest under 2 s. The Verilator build comes on top of this.
+and the rest under 2 s. The Verilator build comes on top of this. These times were measured before
+the two seeded runs were added. In a ``make test-loop`` run, the three random runs clamped 10, 48
+and 266 integrators and 0, 34 and 73 rates. Each of them, run alone from the binary of that target
+on a loaded machine, took 52 s, 33 s and 37 s of processor time.
 
 Handover unit tests
 ===================
@@ -1304,9 +1320,11 @@ Mutant rows
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tracked files,
 builds only the bench that the row's test column names, and stops that bench at the first failure
-of a matching test, which is the kill. A row whose test column names one test of the top-level or
-end-to-end bench (for example ``top.pps``) runs only that test. Such a column is narrowed from
-``top.*`` only when that test kills the row. The handover and loop benches print each result as
+of a matching test, which is the kill. A row whose test column names one test of the top-level,
+end-to-end, acquisition, handover or loop bench (for example ``top.pps``) runs only that test. Such
+a column is narrowed from ``top.*`` or the like only when that test killed the row in a run of its
+whole bench (row 29 by ``top.hold_reset``, row 33 by ``acq.exact_basic``), or for a row judged by
+its proof alone. The handover and loop benches print each result as
 soon as its test ends, so a failure is seen without waiting for the other tests. Rows run as many
 at a time as there are cores, up to four, and the longest rows start first.
 
@@ -1340,9 +1358,22 @@ Row Unit                       Invariant given                               Eng
 === ========================== ============================================= ========================
 7   ``mrl_fe_snap_ctrl``       word slot equal while a capture runs or       k-induction, depth 3
                                closes, all other registers equal
+13  ``mrl_acq_peak``           every entry equal, used flags a prefix of     k-induction, depth 3
+                               ones over entries sorted by value and index
 19  ``mrl_fft``, L = 3, 4 bits none                                          ABC ``scorr``, then
                                                                              ``pdr``
 === ========================== ============================================= ========================
+
+Row 13 changes the shift condition of the sorted peak list from ``entry > 0 && beaten[entry-1]`` to
+``entry > 0 || beaten[entry-1]``, so it differs only for an entry that is not beaten below one that
+is not beaten either. An unused entry always counts as beaten, so both are used and the shift copies
+the same flag. Its proof runs on the unit at its shipped size (L = 11, 32-bit powers). The rules
+file asserts the values, indices and used flags of both copies equal, because the registers column
+reaches only plain registers and not these arrays, and it asserts in the original copy that the used
+flags form a prefix of ones over entries sorted by value and then index. Both copies start from zero,
+so the entries without a reset match. At entry 0 the mutated condition reads ``beaten[-1]``, outside
+the array. SystemVerilog reads it as X, and an ``if`` on X takes the same branch as the original.
+Yosys reads it as undefined, and the zero start sets it to 0, which has the same effect.
 
 The FFT proof runs at L = 3, the smallest size of the unit, with 4-bit data. Its rules file holds
 the input rules of the port as assumptions, except the range rule, and compares ``o_re`` and
@@ -1357,9 +1388,13 @@ average about 20), the target took 744 s with 14 jobs passed. ``mutant_7`` took 
 ``mutant_19`` 131 s.
 
 ``make mutants`` reports a survivor with a passing proof as ``SURVIVED, proven equivalent by
-formal.mutant_7`` and does not count it as open. It looks for the result in ``build/formal``, and
-the result must be newer than the mutant table, the proof table, ``miter.py``, the rules file and
-the mutated file. Without such a result the row is reported as not proven, so you run ``make
+formal.mutant_7`` and does not count it as open. A row whose ``simulate`` column in the proof table
+reads ``no`` is not run at all. Its verdict is its proof, reported as ``not simulated, proven
+equivalent by formal.mutant_13``, and the test in its mutant row names the test that exercises the
+mutated line. Row 13 names ``acq.exact_basic``. Its run of the whole acquisition bench took 894 s of
+``make mutants`` in the last CI run without killing it. It looks for the result in ``build/formal``,
+and the result must be newer than the mutant table, the proof table, ``miter.py``, the rules file
+and the mutated file. Without such a result the row is reported as not proven, so you run ``make
 formal`` before ``make mutants``, as CI does.
 
 Run time
