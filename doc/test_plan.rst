@@ -110,14 +110,14 @@ Tests
      - What it checks
      - Covers
    * - registers
-     - Identification and reset values against the header (44 registers that reset to 0, the
-       profile dump lengths of 1), SCRATCH read and write, sub-word writes, writes to every
-       read-only register, unmapped addresses, addresses past the handover registers and the reserved
-       region (PSLVERR and read data 0), write-only registers reading 0, pops of the empty
-       measurement, event and data-bit FIFOs, refused command opcodes, a command to a busy slot,
-       IDLE replacing a waiting START, START to a running channel, refused epoch period, PPS width
-       and guard, an offset commit while PPS is off, and the cycle and sample counters read in a
-       known access cycle
+     - Identification and reset values against the header (42 registers that reset to 0, the three
+       lock detector settings, the profile dump lengths of 1), SCRATCH read and write, sub-word
+       writes, writes to every read-only register, unmapped addresses, addresses past the handover
+       registers and the reserved region (PSLVERR and read data 0), write-only registers reading 0,
+       pops of the empty measurement, event and data-bit FIFOs, refused command opcodes, a command
+       to a busy slot, IDLE replacing a waiting START, START to a running channel, refused epoch
+       period, PPS width and guard, an offset commit while PPS is off, and the cycle and sample
+       counters read in a known access cycle
      - APB, header
    * - measure
      - 16 channels in track, 12 of them on generated satellites (45 dB-Hz, real IF) and 4 at random
@@ -271,15 +271,43 @@ Tests
        ``CN0_SUM`` whose window holds a normalized prompt I of 0 is printed and not compared,
        because the specification does not define the sign of 0 in the power ratio
      - loss of lock, loop status
+   * - lock_lost_defaults
+     - The sky of lock_lost with the loop profiles and the lock detector settings left at their
+       reset values, so the channels run open loop on the rates of their START and no loop register
+       is written. The three lock registers must read the reset values of the loop register
+       section, which must give windows of at least 2 and lose thresholds above 0 and below the
+       declare thresholds. The satellite of channel 2 is removed half a millisecond after the dump
+       that closes its first phase lock window. Both flags of every channel must be set once each
+       channel has closed its first C/N0 window, and ``o_irq`` (``LOCK_LOST`` only) must rise
+       before the end of channel 2's second C/N0 window, with ``CH_LOCK_LOST`` then reading bit 2
+       alone. The model replay, the bound on the first fall, the ``o_irq`` timing and the status
+       words are checked as in lock_lost
+     - loss of lock, reset
+   * - lock_lost_profiles
+     - The sky of lock_lost with profiles of 1, 2, 1 and 20 ms and the gains of ``close_loops``.
+       Every dump closes its own phase lock window (window 1, thresholds 0.7 and 0.5), and the
+       C/N0 window is 5 pairs with 1.75 and 1.6. Channels 0 and 3 run on the 20 ms profile, so
+       after bit sync their windows restart on an 18 ms dump and again on the first 20 ms dump.
+       Channel 1 starts on profile 0 and gets a PROFILE command to the 2 ms profile once it is bit
+       synced, which applies at its next bit edge. The carrier of channel 0's satellite is turned
+       by a quarter cycle right after that edge, and channel 1's satellite is removed 3 ms after
+       it. Before the edge, every carrier flag and the code flags of channels 1 and 2 must be set.
+       Before the first 20 ms dumps end, ``CH_LOCK_LOST`` must read bit 1 alone with
+       ``INT_STATUS.LOCK_LOST`` and ``o_irq`` set, and after them bits 0 and 1, with the carrier
+       flag of channel 0 clear and those of channels 2 and 3 set. In the model replay, only
+       channels 0 and 1 may lose lock, channel 0 first with a 20 ms dump of profile 3 after the
+       turn, and channel 1 first with a 2 ms dump of profile 1 after the removal. The status words
+       of every channel must equal the model
+     - loss of lock, profiles
    * - reg_reset
      - Four channels are started in track, a measurement record and an event entry are left in their
        FIFOs, every plain read-write register is written with a seeded pattern, PPS is enabled, a PPS
        period committed and both epoch schedules armed (80 registers then read other than their reset
        value in the last run). After a reset in this traffic, every register of the interface specification is read
        through its header offset, each channel and profile copy included: the value of its table, 0 for the write-only
-       registers, the dump length of 1 in every profile, 0x30 in ``HO_STATUS``, and ``TIME_CYCLE_LO``
-       equal to its access cycle. The acquisition registers, which have no reset values in the
-       specification, are read and printed
+       registers, the dump length of 1 in every profile, the lock detector settings of the loop
+       register section, 0 in every acquisition register, 0x30 in ``HO_STATUS``, and
+       ``TIME_CYCLE_LO`` equal to its access cycle
      - APB, reset
    * - reg_readback
      - Every plain read-write register written with all ones, all zeros, two fixed patterns and two
@@ -298,9 +326,24 @@ Tests
      - With every read-write register away from its reset value, a write of ones to every
        read-only register, three partial strobe patterns on every writable register (the start bits
        set in the write-only ones), and a read and a write of every word address that no register
-       occupies (734, the reserved region included) must each give PSLVERR and, for reads, data 0.
-       Every readable register must then read as before
+       occupies (750, the reserved region and the last word of each loop channel window included)
+       must each give PSLVERR and, for reads, data 0. Every readable register must then read as
+       before
      - APB
+   * - reg_refusal_traffic
+     - Four satellites tracked in closed loop as in lock_lost, with 5-dump lock windows, PPS edges
+       about every 3,000 cycles and a periodic epoch every 2,000 samples. Once both flags of every
+       channel are set, six rounds repeat the refusals of reg_refusal (writes to every read-only
+       register, one partial strobe pattern per round on every writable register, a read and a
+       write of every unmapped word), commands with opcodes 0, 6 and 7, a START to a running
+       channel, an epoch period of 31, a one-shot arm on a past index, a period commit below the
+       width plus the guard, an offset commit that crowds the previous edge, and ``PPS_WIDTH`` and
+       ``PPS_GUARD`` writes while enabled. Each must give PSLVERR. After every round, every
+       read-write register and the counters, status words and loss bits that this traffic leaves
+       alone must read as before. Visits, dumps, records, commands and ``o_pps`` are checked
+       against the model throughout, both flags of every channel must still be set at the end,
+       and every PPS edge of the model must appear at the pin
+     - APB, PPS, invariant
    * - reg_wait_states
      - ``o_pready`` in the access cycle of the APB table for a read of every register (second cycle,
        third for ``MEAS_DATA``, empty and with 86 words of a record), a write of every read-write and
@@ -494,10 +537,21 @@ the cycle and sample counters and the event stamps taken from the cycle counter 
 way. ``EPOCH_NEXT``, ``PPS_NEXT`` and ``PPS_EDGE`` are read only far from a carry.
 
 The loop gains of the closed-loop tests are small values chosen to move the rates, not a tuned
-design, so the tests check that every NCO phase follows the updates bit-exactly. Only lock_lost
-checks that channels hold lock, at 1 ms dumps for about 20 ms. Tracking quality is measured by the loop unit bench. Apart from
-handover_cmd_refusal, the tests start every channel in track mode, so acquire-mode dumps and the
-handover unit are left to the end-to-end bench.
+design, so the tests check that every NCO phase follows the updates bit-exactly. Only the three
+lock tests and reg_refusal_traffic check that channels hold lock, for 10 to 42 ms of signal, and
+only lock_lost_profiles does so on 2 ms and 20 ms dumps. Tracking quality is measured by the loop
+unit bench. Apart from handover_cmd_refusal, the tests start every channel in track mode, so
+acquire-mode dumps and the handover unit are left to the end-to-end bench.
+
+No top-level test overflows the data-bit FIFO, because no sample-level run within the limit of
+60 ms of signal can. A channel counts a sign change from its second dump on, which ends about 1 ms
+after its start, and its alignment applies at the first ms boundary at least 1,024 samples later,
+so the earliest whole bit opens about 2 ms after the start. Whole bits then end every 20 ms, and the
+third one 62 ms after the start at the earliest. Each of the 16 channels can therefore push at
+most two bits, and a channel on a real satellite, whose bit edges are the satellite's, only one.
+32 bits fill the 32 entries without a drop, so the 33rd push that would count in
+``LOOP_BIT_FIFO_DROPPED`` and set ``INT_STATUS.BIT_OVERFLOW`` never comes. The loop bench checks
+the overflow at the ports of ``mrl_loop`` (``loop.bit_fifo``).
 
 Unit and block benches
 ======================
@@ -640,6 +694,10 @@ random               16 channels for 2 s of signal with random profiles (orders 
                      sums, spacing value 3). Some restarts get an init with a stale tag, which
                      must never be used, or an init at the extreme rates, which drives the
                      64-bit integrators and the 32-bit rates into their clamps.
+random_seed2,        The random test again with every random stream restarted from seed 2 or 4,
+random_seed4         as ``+seed`` does. The default seed reaches too few clamps, so each of these
+                     runs fails unless it clamps at least one 64-bit integrator and one 32-bit
+                     rate.
 bitsync              For dump lengths 1, 2, 4, 5, 10 and 20 ms: the alignment lands on the bin
                      of the signal's bit edge, after alignment no dump covers more than 16
                      samples of a second data bit, and at least 50 data bits per length match
@@ -681,7 +739,10 @@ and at most 3,253 cycles from a mailbox to its update.
 The suite needs about 140 s of processor time, which ``make test-loop`` spreads over two
 simulations at a time. The jitter test takes about 40 s, random 30 s, idle_restart and
 service_bound 15 s each, profile_change 12 s, reset 7 s, bitsync and bitsync_saturation 5 s each
-and the rest under 2 s. The Verilator build comes on top of this.
+and the rest under 2 s. The Verilator build comes on top of this. These times were measured before
+the two seeded runs were added. In a ``make test-loop`` run, the three random runs clamped 10, 48
+and 266 integrators and 0, 34 and 73 rates. Each of them, run alone from the binary of that target
+on a loaded machine, took 52 s, 33 s and 37 s of processor time.
 
 Handover unit tests
 ===================
@@ -761,6 +822,40 @@ bias and rounding in the fixed-point path: the mean error is −0.07 Hz, and a f
 estimate from the same five sums (phases by ``atan2``, the same median flip and weights) also puts
 94 of 100 within 20 Hz, so the arithmetic loses nothing that could be recovered. ``sweep_low`` and
 ``sweep_high`` report their figures and fail only on a scoreboard error.
+
+Handover statistics
+-------------------
+
+``make test-ffe-stats`` runs ``handover_rate`` as it stands and, beside it, ``handover_stats``, which
+runs 1,000 trials of the same kind at 42 dB-Hz with seeds drawn fresh for every run. The seed is
+printed, and ``FFE_STATS_SEED=<seed>`` repeats a run exactly. The target is not part of
+``make test`` and takes about 16 minutes. Every trial is checked against the reference model as in
+the other tests. ``dv/ffe/handover_stats.py`` then prints each rate within 20 Hz with its 95%
+Wilson interval, and it fails when a figure is missing from a log.
+
+The model also refines the five sums of every trial in a second way, which is not built. It takes
+the products P(k+1) conj(P(k)) of the clipped prompts, negates each one whose phase difference the
+median rule moves by half a cycle, sums them with the weights 2, 3, 3, 2 and takes the CORDIC phase
+of the sum, shifted down to 34 bits. Ten times that phase goes through the same rounding and scale
+as W (``product_phase`` in ``ffe_model.svh``). The summary counts the trials that only one of the two
+estimates puts within 20 Hz and gives the exact McNemar p-value of that split.
+
+============================ ============ ============= ========= ========= =========================
+Estimate                     Within 20 Hz 95% interval  RMS error Worst     Run
+============================ ============ ============= ========= ========= =========================
+Shipped, fixed seed          94 of 100    87.5 to 97.2% 9.5 Hz    23.7 Hz   ``handover_rate``
+Shipped                      966 of 1,000 95.3 to 97.6% 9.2 Hz    31.0 Hz   seed 2578407679
+Summed products (model)      959 of 1,000 94.5 to 97.0% 9.7 Hz    30.0 Hz   seed 2578407679
+Shipped                      968 of 1,000 95.5 to 97.7% 9.2 Hz    32.0 Hz   seed 866904984
+Summed products (model)      958 of 1,000 94.4 to 96.9% 9.8 Hz    39.2 Hz   seed 866904984
+============================ ============ ============= ========= ========= =========================
+
+All figures are from ``make test-ffe-stats``, and a repeat of the first seed gave the same counts.
+The shipped estimate put 16 and 18 trials within 20 Hz that the summed products missed, against 9
+and 8 the other way (p = 0.23 and 0.076). The summed products therefore stay in the model only, and
+the design keeps the weighted mean of the phase differences. In both runs of 1,000 trials the lower
+end of the interval for the shipped estimate lies above 95%, while the fixed-seed 100 trials of
+``handover_rate`` stay at 94.
 
 Directed tests
 --------------
@@ -1259,9 +1354,11 @@ Mutant rows
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the tracked files,
 builds only the bench that the row's test column names, and stops that bench at the first failure
-of a matching test, which is the kill. A row whose test column names one test of the top-level or
-end-to-end bench (for example ``top.pps``) runs only that test. Such a column is narrowed from
-``top.*`` only when that test kills the row. The handover and loop benches print each result as
+of a matching test, which is the kill. A row whose test column names one test of the top-level,
+end-to-end, acquisition, handover or loop bench (for example ``top.pps``) runs only that test. Such
+a column is narrowed from ``top.*`` or the like only when that test killed the row in a run of its
+whole bench (row 29 by ``top.hold_reset``, row 33 by ``acq.exact_basic``), or for a row judged by
+its proof alone. The handover and loop benches print each result as
 soon as its test ends, so a failure is seen without waiting for the other tests. Rows run as many
 at a time as there are cores, up to four, and the longest rows start first.
 
@@ -1295,9 +1392,22 @@ Row Unit                       Invariant given                               Eng
 === ========================== ============================================= ========================
 7   ``mrl_fe_snap_ctrl``       word slot equal while a capture runs or       k-induction, depth 3
                                closes, all other registers equal
+13  ``mrl_acq_peak``           every entry equal, used flags a prefix of     k-induction, depth 3
+                               ones over entries sorted by value and index
 19  ``mrl_fft``, L = 3, 4 bits none                                          ABC ``scorr``, then
                                                                              ``pdr``
 === ========================== ============================================= ========================
+
+Row 13 changes the shift condition of the sorted peak list from ``entry > 0 && beaten[entry-1]`` to
+``entry > 0 || beaten[entry-1]``, so it differs only for an entry that is not beaten below one that
+is not beaten either. An unused entry always counts as beaten, so both are used and the shift copies
+the same flag. Its proof runs on the unit at its shipped size (L = 11, 32-bit powers). The rules
+file asserts the values, indices and used flags of both copies equal, because the registers column
+reaches only plain registers and not these arrays, and it asserts in the original copy that the used
+flags form a prefix of ones over entries sorted by value and then index. Both copies start from zero,
+so the entries without a reset match. At entry 0 the mutated condition reads ``beaten[-1]``, outside
+the array. SystemVerilog reads it as X, and an ``if`` on X takes the same branch as the original.
+Yosys reads it as undefined, and the zero start sets it to 0, which has the same effect.
 
 The FFT proof runs at L = 3, the smallest size of the unit, with 4-bit data. Its rules file holds
 the input rules of the port as assumptions, except the range rule, and compares ``o_re`` and
@@ -1312,9 +1422,13 @@ average about 20), the target took 744 s with 14 jobs passed. ``mutant_7`` took 
 ``mutant_19`` 131 s.
 
 ``make mutants`` reports a survivor with a passing proof as ``SURVIVED, proven equivalent by
-formal.mutant_7`` and does not count it as open. It looks for the result in ``build/formal``, and
-the result must be newer than the mutant table, the proof table, ``miter.py``, the rules file and
-the mutated file. Without such a result the row is reported as not proven, so you run ``make
+formal.mutant_7`` and does not count it as open. A row whose ``simulate`` column in the proof table
+reads ``no`` is not run at all. Its verdict is its proof, reported as ``not simulated, proven
+equivalent by formal.mutant_13``, and the test in its mutant row names the test that exercises the
+mutated line. Row 13 names ``acq.exact_basic``. Its run of the whole acquisition bench took 894 s of
+``make mutants`` in the last CI run without killing it. It looks for the result in ``build/formal``,
+and the result must be newer than the mutant table, the proof table, ``miter.py``, the rules file
+and the mutated file. Without such a result the row is reported as not proven, so you run ``make
 formal`` before ``make mutants``, as CI does.
 
 Run time
@@ -1381,7 +1495,7 @@ Test                    What it checks
                         ``EPOCH_READY`` must raise ``o_irq``.
 ``pps_edge``            A width and guard of 16 cycles, a first edge 600 cycles ahead and an offset
                         of 1.5 cycles that applies at once. ``PPS_NEXT`` must show the moved target,
-                        ``o_pps`` must rise within one cycle of the predicted edge and stay high for
+                        ``o_pps`` must rise in exactly the predicted cycle and stay high for
                         16 cycles, ``PPS_EDGE`` must equal the predicted cycle and
                         ``PPS_RESIDUAL`` must read 0x8000. Clearing ``INT_STATUS`` must bring
                         ``o_irq`` low.
@@ -1397,10 +1511,11 @@ the netlist. The simulation has zero delay, because timing is left to static tim
 ====================================== =============== ====== ====== ========
 Run                                    Source          Result Cycles Run time
 ====================================== =============== ====== ====== ========
-``make gate-sim GATE_NETLIST=rtl``     RTL, Verilator  5 PASS 1,169  41 s
+``make gate-sim GATE_NETLIST=rtl``     RTL, Verilator  5 PASS 1,265  77 s
 ``make gate-sim``                      netlist, Icarus 5 PASS 1,265  203 s
 ====================================== =============== ====== ====== ========
 
 Run times include the build. The netlist run used the netlist that ``make synth`` wrote from the
-shipped sources (563,766 cells and 30 SRAM macros). The RTL run was made before every read took its
-wait state, which explains its lower cycle count.
+shipped sources (563,766 cells and 30 SRAM macros). It was made while ``pps_edge`` still accepted a
+rise of ``o_pps`` one cycle either side of the predicted edge, so the exact edge cycle has been
+checked on the RTL only.

@@ -26,6 +26,7 @@ rtl/loop/mrl_loop_bit_fifo.sv
 rtl/loop/mrl_loop_detect.sv
 rtl/loop/mrl_loop_operands.sv
 rtl/loop/mrl_loop_filter.sv
+rtl/loop/mrl_loop_shared.sv
 rtl/loop/mrl_loop_engine.sv
 rtl/loop/mrl_loop.sv
 rtl/fft/mrl_fft_delay.sv
@@ -44,9 +45,13 @@ rtl/acq/mrl_acq_power.sv
 rtl/acq/mrl_acq_results.sv
 rtl/acq/mrl_acq_cand.sv
 rtl/acq/mrl_acq_leak.sv
+rtl/acq/mrl_acq_xcorr_line.sv
+rtl/acq/mrl_acq_xcorr_decide.sv
 rtl/acq/mrl_acq_xcorr.sv
 rtl/acq/mrl_acq_capture.sv
 rtl/acq/mrl_acq_decide.sv
+rtl/acq/mrl_acq_plan.sv
+rtl/acq/mrl_acq_judge.sv
 rtl/acq/mrl_acq_ctrl.sv
 rtl/acq/mrl_acq.sv
 rtl/ffe/mrl_ffe_mult.sv
@@ -63,5 +68,7 @@ rtl/csr/mrl_csr_meas.sv
 rtl/csr/mrl_csr_loop.sv
 rtl/csr/mrl_csr_acq.sv
 rtl/csr/mrl_csr_ffe.sv
+rtl/csr/mrl_csr_event.sv
+rtl/csr/mrl_csr_channel.sv
 rtl/csr/mrl_csr.sv
 rtl/top/mrl_top.sv

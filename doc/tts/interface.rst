@@ -439,7 +439,8 @@ into [0, S) with one carry or borrow of one second, so each delay, and ``PULSE_D
 ``PULSE_CORR``, must stay below S − 16 ns in magnitude.
 
 Each mark is detected in a cycle s, given below for each source. Its stamp takes the delay
-registers as they are in cycle s + 1 and is written at the end of cycle s + 3.
+registers as they are in cycle s + 1 and is written at the end of cycle s + 3 + w, where w (0 to 2)
+is its wait for the FIFO given under FIFO and sequence numbers.
 
 Transmit stamps
 ---------------
@@ -514,18 +515,29 @@ x − 2 < r0 + 4 and a pulse whose first high sample is in a cycle before r0 + 4
 FIFO and sequence numbers
 -------------------------
 
-Every stamp of a source enabled in ``TS_CTRL`` (as it is when the stamp is written) is written into
-a 16-entry FIFO. Stamps written in one cycle are written in the order transmit, receive, pulse. A
-write sees the level of the start of its cycle, so a pop in the same cycle does not make room for it.
-Each source numbers its stamps from 0 after reset, 8 bits, wrapping, including those dropped. A
-disabled source makes no entry and does not advance its number.
+Every stamp of a source enabled in ``TS_CTRL`` (as it is in cycle s + 2) is written into a 16-entry
+FIFO. The FIFO takes one stamp per cycle, in the order of the cycles s and, for stamps of one cycle
+s, in the order transmit, receive, pulse. A stamp whose turn has not come in cycle s + 3 waits in a
+register of its source, and w is the number of stamps written ahead of it after cycle s + 2. A write
+sees the level of the start of its cycle, so a pop in the same cycle does not make room for it. Each
+source numbers its stamps from 0 after reset, 8 bits, wrapping, including those dropped. A disabled
+source makes no entry and does not advance its number.
 
-A full FIFO drops the new entry, counts it in that source's ``TS_LOST`` field (8 bits, saturating),
-sets the sticky ``TS_STATUS.OVERFLOW`` and raises ``TS_OVERFLOW``. Writing 1 to ``OVERFLOW`` clears
-the flag and every loss count. A drop in the cycle of that write is kept, so the flag stays set and
-the count of the dropping source is 1. ``TS_READY`` is raised for every cycle that writes an entry
-and leaves the level at ``TS_CTRL.THRESHOLD`` or above. The event of both interrupts is the cycle
-after the write, in which ``TS_STATUS.LEVEL`` shows the new level.
+A stamp is dropped when an earlier stamp of its source still waits at the end of cycle s + 2, that
+is, when that stamp is written after cycle s + 3. No stamp is dropped this way while the stamps of
+each source are at least 3 cycles apart, or while only one source is stamped. A pulse stamp dropped this way does not reach the servo and does not
+raise ``PULSE_IN``. Every other pulse stamp reaches the servo in the cycle after its write, or after
+the cycle in which it would be written when ``TS_CTRL.PULSE`` is clear.
+
+A full FIFO drops the new entry. Either drop counts the entry in that source's ``TS_LOST`` field (8
+bits, saturating), sets the sticky ``TS_STATUS.OVERFLOW`` and raises ``TS_OVERFLOW``. Writing 1 to
+``OVERFLOW`` clears the flag and every loss count. The drops in the cycle of that write are kept, so
+the flag stays set and the count of each dropping source is its number of drops in that cycle (a
+stamp dropped by the full FIFO and a later stamp of its source dropped behind a waiting one can fall
+in one cycle). ``TS_READY`` is raised for every cycle that writes an entry and leaves the level at
+``TS_CTRL.THRESHOLD`` or above. The event of both interrupts is the cycle after the write or the drop
+(cycle s + 3 for a stamp dropped behind a waiting one), in which ``TS_STATUS.LEVEL`` shows the new
+level.
 
 A read of ``TS_POP`` pops the oldest entry whole into holding registers and returns its first word.
 ``TS_NS``, ``TS_SEC_LO`` and ``TS_SEC_HI`` then read the rest of that entry. A pop of an empty FIFO
@@ -600,7 +612,9 @@ bits below the output unit.
 The output is 32 bits signed. In the DCO actuator mode ``o_dco_word`` is the output saturated to 24
 bits, and ``o_dco_valid`` is high for one cycle when it is loaded. The output is loaded by an update
 that runs the filter, on the entry into HOLDOVER, and in IDLE on the entry and on each write of
-``SERVO_PRESET`` or ``SERVO_CTRL``. In the rate actuator mode the output is the servo rate Rs in the
+``SERVO_PRESET`` or ``SERVO_CTRL``. The write of ``RUN`` = 1 that starts the servo is such a write,
+so it loads ``SERVO_PRESET`` onto ``o_dco_word`` with an ``o_dco_valid`` strobe when the actuator
+that it selects is the DCO. In the rate actuator mode the output is the servo rate Rs in the
 time-of-day addend in every state but IDLE, in 2^-32 ns per cycle, and ``o_dco_word`` holds its last
 value. An update's output is loaded a fixed number of cycles after its measurement, stated in the
 servo design document, and the servo takes the next update at any time after that. An update that
@@ -635,7 +649,8 @@ Source      Fault
 DDMTD       the lost or mismatch level from the DDMTD, or no result for ``SERVO_DMTD_TIMEOUT``
             cycles
 pulse       no pulse stamp for ``SERVO_PULSE_TIMEOUT`` cycles since the last one or the start,
-            which also raises ``PULSE_MISSING`` once per gap
+            which also raises ``PULSE_MISSING`` once per gap, with the first cycle of the
+            fault as its event
 firmware    no error write for ``SERVO_FW_TIMEOUT`` cycles since the last one or the start
 =========== ================================================================================
 
@@ -658,6 +673,12 @@ In the pulse and firmware modes with ``SERVO_CTRL.STEP`` set, the first update w
 the filter, and raises ``SERVO_STEP``. No further step is made until the servo is started again. An
 error too large to step sets ``SERVO_STATE.STEP_RANGE``, uses up the step and runs the filter. A start
 clears ``STEP_USED`` and ``STEP_RANGE``. Updates in HOLDOVER never step.
+
+The range is tested again in the cycle of the step strobe, against the S held in that cycle, because
+``TOD_SECOND`` can be written while the update is in flight. A step that fails this test is
+dropped. It sets ``STEP_RANGE`` in the next cycle, uses up the step, raises nothing and leaves the
+output, J and H unchanged. A ``TOD_SECOND`` write that completes in the strobe cycle itself is not
+seen by the test, so change ``TOD_SECOND`` only while no step can be made.
 
 Servo registers
 ---------------
@@ -698,7 +719,9 @@ Offset Name                   Access Reset        Description
 0x34C  SERVO_ERROR            R      0            Error of the latest update saturated to 32 bits
 0x350  SERVO_AVERAGE          R      0            H >> 16, signed
 0x354  SERVO_INTEG            R      0            J >> 16, signed
-0x358  SERVO_UPDATES          R      0            Updates taken since reset, wraps
+0x358  SERVO_UPDATES          R      0            Updates completed since reset, wraps. A step
+                                                  and an update in HOLDOVER count. An update
+                                                  dropped on arrival or in flight does not
 ====== ====================== ====== ============ ====================================================
 
 Timing constraints
