@@ -389,6 +389,40 @@ task test_fifo();
   end
   board.expected[0].delete();
   for (int i = 0; i < 5; i++) fw.pop(stamp, valid);
+
+  // A pulse first seen by the edge that starts cycle c is written at the end of c + 5, as is a
+  // transmit mark in cycle c + 2, which goes first. Marks one cycle earlier and later bracket it.
+  fw.set(TS_CTRL, 32'h0000_0105);
+  for (int lead = 1; lead <= 3; lead++) begin
+    longint pulse_cycle;
+    stamp_t first;
+    stamp_t second;
+    bit first_valid;
+    bit second_valid;
+    wait_cycles(rng.range(20, 40));
+    pulse_cycle = cycle + 1;
+    fork
+      pulse_at(osc.rise_of(cycle) + osc.nominal - 1.0, 200.0);
+    join_none
+    wait_cycles(lead + 1);
+    check(cycle == pulse_cycle + lead, $sformatf(
+          "transmit mark placed in cycle %0d, not %0d", cycle, pulse_cycle + lead));
+    tx_mark();
+    wait_cycles(40);
+    fw.pop(first, first_valid);
+    fw.pop(second, second_valid);
+    if (first_valid) board.score(first);
+    if (second_valid) board.score(second);
+    check(
+        first_valid && second_valid && first.source == (lead <= 2 ? 2'd0 : 2'd2) &&
+              second.source == (lead <= 2 ? 2'd2 : 2'd0),
+        $sformatf(
+        "transmit mark %0d cycles after the pulse's first sample: popped source %0d then %0d",
+        lead,
+        first.source,
+        second.source
+        ));
+  end
   fw.set(TS_CTRL, 32'h0000_0100);
   fw.pop_on_ready = 1;
 endtask
