@@ -7,7 +7,7 @@ TOP_LIST ?= rtl/mrl_top.f
 TTS_LIST ?= rtl/mrl_tts.f
 NUM_CORES ?= $(shell nproc)
 VERILATOR ?= verilator
-MUTANT_UNITS ?= corr fe fft loop ffe acq time csr
+MUTANT_UNITS ?= corr fe fft loop ffe acq time csr tts_dmtd tts_tod tts_stamp tts_servo tts_csr
 BUILD_JOBS ?= $(shell nproc)
 
 # Keep one C++ file per Verilator output file, because grouped files change as a whole when one

@@ -19,17 +19,23 @@ WALL_LIMIT_SECONDS = 900
 SEED_TEXT = "murrelet-mutants"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
-# Share of the 30 faults per unit, and the bench that runs each unit's faults
-SHARES = {"corr": 6, "loop": 5, "acq": 5, "fft": 3, "fe": 3, "time": 3, "csr": 3, "ffe": 2}
+# Share of the 30 faults per unit of the baseband, then the time-transfer core's units, and the
+# bench that runs each unit's faults
+SHARES = {"corr": 6, "loop": 5, "acq": 5, "fft": 3, "fe": 3, "time": 3, "csr": 3, "ffe": 2,
+          "tts_dmtd": 2, "tts_tod": 2, "tts_stamp": 2, "tts_servo": 2, "tts_csr": 2}
 BENCH = {"corr": "corr", "loop": "loop", "acq": "acq", "fft": "fft",
-         "fe": "top", "time": "top", "csr": "top", "ffe": "ffe"}
+         "fe": "top", "time": "top", "csr": "top", "ffe": "ffe",
+         "tts_dmtd": "tts_dmtd", "tts_tod": "tts_tod", "tts_stamp": "tts_stamp",
+         "tts_servo": "tts_servo", "tts_csr": "tts_tod"}
 
 # Make variable that picks a bench's tests
 TEST_LIST = {"top": "TOP_TESTS", "e2e": "E2E_TESTS", "acq": "ACQ_TESTS", "ffe": "FFE_TESTS",
-             "loop": "LOOP_TESTS"}
+             "loop": "LOOP_TESTS", "tts": "TTS_TESTS", "tts_dmtd": "TTS_DMTD_TESTS",
+             "tts_tod": "TTS_TOD_TESTS", "tts_stamp": "STAMP_TESTS", "tts_servo": "TTS_SERVO_TESTS"}
 
 # Rough seconds of one row on two cores, to start the longest rows first
-ROW_SECONDS = {"e2e": 400, "ffe": 280, "acq": 260, "top": 200, "loop": 180, "corr": 110, "fft": 30}
+ROW_SECONDS = {"e2e": 400, "ffe": 280, "acq": 260, "top": 200, "loop": 180, "corr": 110, "fft": 30,
+               "tts": 200, "tts_stamp": 160, "tts_dmtd": 60, "tts_servo": 60, "tts_tod": 40}
 
 # Operators in a fixed order: old text, new text
 OPERATORS = [
@@ -45,10 +51,16 @@ CONTROL_WORDS = re.compile(
 
 def candidate_lines(unit):
     """List (file, line number, text) of body lines that take an operator."""
-    folder = os.path.join("rtl", unit)
+    # The time-transfer core keeps its units in one folder, named by prefix
+    if unit.startswith("tts_"):
+        folder = os.path.join("rtl", "tts")
+        prefix = "mrl_" + unit
+    else:
+        folder = os.path.join("rtl", unit)
+        prefix = ""
     found = []
     for name in sorted(os.listdir(folder)):
-        if not name.endswith(".sv") or name.endswith("_pkg.sv"):
+        if not name.endswith(".sv") or name.endswith("_pkg.sv") or not name.startswith(prefix):
             continue
         path = os.path.join(folder, name)
         skip_depth = 0
