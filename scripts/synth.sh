@@ -9,6 +9,8 @@ top=${3:-mrl_top}
 flow=$out/flow
 netlist=$flow/results/ihp-sg13g2/$top/base/1_2_yosys.v
 export MRL_TOP=$top
+export MRL_SDC=${MRL_SDC:-$(dirname "$config")/constraint.sdc}
+cores=${NUM_CORES:-$(nproc)}
 export TMPDIR=/tmp
 export PLATFORM_DIR=$FLOW_HOME/platforms/ihp-sg13g2
 start=$(date +%s)
@@ -17,7 +19,7 @@ start=$(date +%s)
 echo "synth: yosys through the OpenROAD flow in $flow (log $out/flow.log)"
 mkdir -p "$flow"
 if ! make -C "$flow" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" \
-    WORK_HOME="$flow" NUM_CORES="$(nproc)" synth > "$out/flow.log" 2>&1; then
+    WORK_HOME="$flow" NUM_CORES="$cores" synth > "$out/flow.log" 2>&1; then
   echo "synth: FAILED, see $out/flow.log"
   grep -E 'ERROR|Error' "$out/flow.log" | head -20
   exit 1

@@ -6,6 +6,10 @@ set syn_dir [file dirname [file normalize [info script]]]
 set platform $::env(PLATFORM_DIR)
 set sram $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
+# Take the constraints and the timing margin of the configuration, the baseband's by default
+set sdc [expr {[info exists ::env(MRL_SDC)] ? $::env(MRL_SDC) : "$syn_dir/constraint.sdc"}]
+set margin [expr {[info exists ::env(MRL_MARGIN)] ? $::env(MRL_MARGIN) : 1.222}]
+
 # Read the technology and the slow corner libraries
 puts "repair: reading LEF and slow corner libraries"
 read_lef $platform/lef/sg13g2_tech.lef
@@ -22,7 +26,7 @@ foreach lib [glob $sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib] {
 puts "repair: linking $netlist"
 read_verilog $netlist
 link_design $::env(MRL_TOP)
-read_sdc $syn_dir/constraint.sdc
+read_sdc $sdc
 source $platform/setRC.tcl
 
 # Keep the resizer away from the cells the platform bars
@@ -39,7 +43,7 @@ puts $summary "worst_setup_slack [format %.3f [worst_slack -max]]"
 puts $summary "total_negative_setup_slack [format %.3f [total_negative_slack -max]]"
 puts $summary "worst_hold_slack [format %.3f [worst_slack -min]]"
 puts $summary "total_negative_hold_slack [format %.3f [total_negative_slack -min]]"
-set tight [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1 -slack_max 1.222]
+set tight [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1 -slack_max $margin]
 puts $summary "setup_endpoints_under_margin [llength $tight]"
 
 # List the tight endpoints before the next search frees them

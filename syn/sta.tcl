@@ -3,7 +3,10 @@
 set netlist $::env(MRL_NETLIST)
 set reports $::env(MRL_REPORTS)
 set syn_dir [file dirname [file normalize [info script]]]
-set margin 1.222
+
+# Take the constraints and the timing margin of the configuration, the baseband's by default
+set sdc [expr {[info exists ::env(MRL_SDC)] ? $::env(MRL_SDC) : "$syn_dir/constraint.sdc"}]
+set margin [expr {[info exists ::env(MRL_MARGIN)] ? $::env(MRL_MARGIN) : 1.222}]
 
 # Read the slow corner libraries
 puts "sta: reading slow corner libraries"
@@ -16,7 +19,7 @@ foreach lib [glob $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG1
 puts "sta: linking $netlist"
 read_verilog $netlist
 link_design $::env(MRL_TOP)
-read_sdc $syn_dir/constraint.sdc
+read_sdc $sdc
 
 # Check the constraint coverage
 puts "sta: checking constraints"

@@ -255,7 +255,8 @@ a set, step, slew or an enable change does in the meantime. These rules cover th
 The residual of an edge in cycle ``c`` is how far past the boundary T(c) is: bits 3:0 of T(c).ns and
 bits 31:16 of T(c).frac, 20 bits in 2^-16 ns, saturated to 2^20 − 1 when T(c).ns ≥ 16. It appears on
 ``o_pps_fine`` and in ``PPS_RESIDUAL`` from cycle ``c`` and holds until the next edge. Every edge
-raises ``PPS_OUT`` and counts in ``PPS_COUNT``.
+raises ``PPS_OUT`` and counts in ``PPS_COUNT``. ``PPS_COUNT`` and ``PPS_SKIPPED`` include an edge or a
+skipped carry from the cycle after it.
 
 ``o_tod_sec`` and ``o_tod_ns`` carry T(c).sec and T(c).ns in cycle ``c``.
 
@@ -269,7 +270,8 @@ Offset Name               Access Reset         Description
 0x104  TOD_INCR_FRAC      RW     0             Fraction of I in 2^-32 ns
 0x108  TOD_RATE           RW     0             Signed rate adjust R in 2^-32 ns per cycle
 0x10C  TOD_SECOND         RW     1000000000    Bits 29:0, second length S in ns. Values below 1000 or
-                                               above 1000000000 are refused
+                                               above 1000000000, and a write in a cycle in which the
+                                               servo strobes a step, are refused
 0x110  TOD_NS             R      0             Bits 29:0 T.ns. The read copies T.sec and T.frac
 0x114  TOD_SEC_LO         R      0             Bits 31:0 of T.sec, held
 0x118  TOD_SEC_HI         R      0             Bits 15:0: bits 47:32 of T.sec, held

@@ -50,6 +50,7 @@ class TodModel;
   // PPS
   bit                pps;
   bit                pps_edge;
+  bit                pps_skip;
   longint unsigned   pps_remain;
   int unsigned       residual;
   longint unsigned   pps_sec;
@@ -101,6 +102,7 @@ class TodModel;
     pending_servo = 0;
     pps = 0;
     pps_edge = 0;
+    pps_skip = 0;
     pps_remain = 0;
     residual = 0;
     pps_sec = 0;
@@ -149,7 +151,8 @@ class TodModel;
     endcase
   endfunction
 
-  function bit refused(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
+  function bit refused(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strobe,
+                       bit servo_step);
     bit read_only;
     bit [7:0] offset = addr[7:0];
     if (write && strobe != 4'hF) return 1;
@@ -167,7 +170,7 @@ class TodModel;
         if (read_only) return 1;
         case (offset)
           8'h00: return data[3:0] == 0;
-          8'h0C: return data[29:0] < 1000 || data[29:0] > 1_000_000_000;
+          8'h0C: return data[29:0] < 1000 || data[29:0] > 1_000_000_000 || servo_step;
           8'h30:
           return !(data[1:0] == 2'b01 || data[1:0] == 2'b10) || shadow_ns >= second || slew_busy();
           8'h40: begin
@@ -286,10 +289,10 @@ class TodModel;
     addr = setup_addr;
     offset = addr[7:0];
     data = in.pwdata;
-    write_done = first && setup_write && !refused(1, addr, data, in.pstrb);
+    write_done = first && setup_write && !refused(1, addr, data, in.pstrb, in.step_valid);
     read_first = first && !setup_write;
     if (read_first) begin
-      read_error = refused(0, addr, data, in.pstrb);
+      read_error = refused(0, addr, data, in.pstrb, in.step_valid);
       read_data  = read_error ? 0 : read_value(addr);
     end else begin
       read_error = 0;
@@ -358,7 +361,9 @@ class TodModel;
 
     // PPS of the next cycle
     edge_next = carry && !jump && pps_enable && !pps;
-    if (carry && !jump && pps_enable && pps && pps_skipped != 16'hFFFF) pps_skipped++;
+    if (pps_edge) pps_count++;
+    if (pps_skip && pps_skipped != 16'hFFFF) pps_skipped++;
+    pps_skip = carry && !jump && pps_enable && pps;
 
     // Holding registers
     if (read_first && !read_error) begin
@@ -438,7 +443,6 @@ class TodModel;
       pps_remain = pps_width - 1;
       residual = edge_residual(value);
       pps_sec = sec_next;
-      pps_count++;
     end else if (pps) begin
       if (pps_remain == 0) pps = 0;
       else pps_remain--;

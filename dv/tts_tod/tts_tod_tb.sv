@@ -192,7 +192,7 @@ module tts_tod_tb;
       expect_error = 1'b0;
       expect_data = '0;
       if (expect_ready && model.setup_write) begin
-        expect_error = model.refused(1, model.setup_addr, pwdata, pstrb);
+        expect_error = model.refused(1, model.setup_addr, pwdata, pstrb, step_valid);
       end else if (expect_ready) begin
         expect_error = model.read_error;
         expect_data  = model.read_data;

@@ -368,12 +368,13 @@ task automatic test_set_step();
     servo_step(-longint'(second * 65536 - 1) + longint'(draw_below(20 * 65536)));
   end
 
-  // A servo step in the cycle that changes the second length is taken under the new length
+  // A second length written in the cycle of a servo step is refused
   for (int round = 0; round < 8; round++) begin
     longint unsigned next_second = round % 2 == 0 ? 1000 : 3000;
-    offset = longint'(draw_below(2 * 1000 * 65536 - 1)) - longint'(1000 * 65536 - 1);
+    offset = longint'(draw_below(2 * second * 65536 - 1)) - longint'(second * 65536 - 1);
     apb(1, TOD_SECOND, 32'(next_second), 4'hF, data, error, 1, offset);
-    if (error) fail("TOD_SECOND write refused");
+    if (!error) fail("TOD_SECOND write with a servo step accepted");
+    write_ok(TOD_SECOND, 32'(next_second));
     second = next_second;
     idle(int'(draw_below(400)));
   end

@@ -85,7 +85,6 @@ module mrl_tts_tod
   logic        [      SEC_W-1:0] pps_sec_hold_r;
 
   logic        [   ADDEND_W-1:0] increment;
-  logic        [       NS_W-1:0] second_next;
   logic                          known;
   logic                          read_only;
   logic                          value_refused;
@@ -138,7 +137,8 @@ module mrl_tts_tod
     case (i_reg.addr)
       ADDR_TOD_INCR_NS: value_refused = i_reg.wdata[INCR_NS_W-1:0] == '0;
       ADDR_TOD_SECOND:
-      value_refused = i_reg.wdata[NS_W-1:0] < SECOND_NS_MIN || i_reg.wdata[NS_W-1:0] > SECOND_NS;
+      value_refused = i_reg.wdata[NS_W-1:0] < SECOND_NS_MIN || i_reg.wdata[NS_W-1:0] > SECOND_NS ||
+          i_step_valid;
       ADDR_TOD_COMMIT:
       value_refused = (i_reg.wdata[1:0] != COMMIT_SET && i_reg.wdata[1:0] != COMMIT_STEP) ||
           shadow_r.ns >= second_r || slew_busy;
@@ -161,7 +161,6 @@ module mrl_tts_tod
   assign slew_start = write && i_reg.addr == ADDR_TOD_SLEW_COMMIT && i_reg.wdata[1:0] == SLEW_START;
   assign slew_cancel = write && i_reg.addr == ADDR_TOD_SLEW_COMMIT &&
       i_reg.wdata[1:0] == SLEW_CANCEL;
-  assign second_next = (write && i_reg.addr == ADDR_TOD_SECOND) ? i_reg.wdata[NS_W-1:0] : second_r;
 
   // Hold the settings
   always_ff @(posedge i_clk) begin
@@ -269,7 +268,6 @@ module mrl_tts_tod
       .i_servo_rate       (i_servo_rate),
       .i_servo_rate_enable(i_servo_rate_enable),
       .i_second           (second_r),
-      .i_second_next      (second_next),
       .i_commit_set       (commit_set),
       .i_commit_step      (commit_step),
       .i_shadow           (shadow_r),
@@ -313,6 +311,7 @@ module mrl_tts_tod
       assert (incr_ns_r != '0);
       assert (pps_width_r != '0);
       assert (!(commit_set && commit_step));
+      assert (!(write && i_reg.addr == ADDR_TOD_SECOND && i_step_valid));
     end
   end
 `else
@@ -327,6 +326,13 @@ module mrl_tts_tod
     @(posedge i_clk) disable iff (!i_rst_n) !(i_reg.write && i_reg.read);
   endproperty
   assert property (p_one_access);
+
+  property p_second_kept_under_step;
+    @(posedge i_clk) disable iff (!i_rst_n) i_step_valid |=> $stable(
+        second_r
+    );
+  endproperty
+  assert property (p_second_kept_under_step);
 
   property p_commit_blocked_by_slew;
     @(posedge i_clk) disable iff (!i_rst_n) (commit_set || commit_step) |-> !slew_busy;

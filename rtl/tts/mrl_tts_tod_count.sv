@@ -16,7 +16,6 @@ module mrl_tts_tod_count
     input  logic signed [      OUT_W-1:0] i_servo_rate,
     input  logic                          i_servo_rate_enable,
     input  logic        [       NS_W-1:0] i_second,
-    input  logic        [       NS_W-1:0] i_second_next,
     // set and step
     input  logic                          i_commit_set,
     input  logic                          i_commit_step,
@@ -55,6 +54,9 @@ module mrl_tts_tod_count
   localparam int SUM_W = SUBSEC_W + 2;
   localparam int ADDEND_SUM_W = ADDEND_W + 2;
   localparam int AMOUNT_W = FRAC_W + 1;
+  localparam int LOW_W = FRAC_W;
+  localparam int ADJUST_W = 3;
+  localparam logic [2*SUM_W-1:0] CARRY_IN = {SUM_W'(1), SUM_W'(0)};
 
   // Time of day
   logic        [          SEC_W-1:0] sec_r;
@@ -67,6 +69,7 @@ module mrl_tts_tod_count
   logic                              jump_set_r;
   logic                              jump_step_r;
   logic        [          SEC_W-1:0] jump_sec_r;
+  logic signed [       ADJUST_W-1:0] jump_adjust_r;
   logic        [OFFSET_SUBSEC_W-1:0] jump_subsec_r;
 
   // Slew
@@ -78,20 +81,28 @@ module mrl_tts_tod_count
   logic        [    PPS_WIDTH_W-1:0] pps_remain_r;
   logic        [     RESIDUAL_W-1:0] residual_r;
   logic        [          SEC_W-1:0] pps_sec_r;
+  logic                              pps_skip_r;
   logic        [    PPS_COUNT_W-1:0] pps_count_r;
   logic        [      SKIPPED_W-1:0] pps_skipped_r;
 
-  logic        [OFFSET_SUBSEC_W-1:0] commit_subsec;
-  logic        [          SEC_W-1:0] commit_sec;
-  logic signed [         JUMP_W-1:0] offset_sum;
-  logic signed [         JUMP_W-1:0] offset_under;
-  logic signed [         JUMP_W-1:0] offset_over;
-  logic        [OFFSET_SUBSEC_W-1:0] second_subsec;
-  logic        [          SEC_W-1:0] jump_sec;
-  logic        [OFFSET_SUBSEC_W-1:0] jump_subsec;
+  logic        [          SUM_W-1:0] servo_row;
+  logic        [          SUM_W-1:0] shadow_row;
+  logic        [          SUM_W-1:0] second_row;
+  logic        [        2*SUM_W-1:0] under_rows;
+  logic        [        2*SUM_W-1:0] over_rows;
+  logic        [          SUM_W-1:0] servo_wrapped;
+  logic        [          SUM_W-1:0] both_stay;
+  logic        [          SUM_W-1:0] both_under;
+  logic        [          SUM_W-1:0] both_over;
+  logic signed [       ADJUST_W-1:0] servo_adjust;
+  logic        [OFFSET_SUBSEC_W-1:0] servo_subsec;
+  logic signed [       ADJUST_W-1:0] both_adjust;
+  logic        [OFFSET_SUBSEC_W-1:0] both_subsec;
 
   logic                              slew_active;
   logic                              slew_positive;
+  logic                              slew_fits_low;
+  logic                              slew_wraps_low;
   logic signed [         SLEW_W-1:0] slew_less;
   logic signed [         SLEW_W-1:0] slew_more;
   logic                              slew_last;
@@ -99,22 +110,26 @@ module mrl_tts_tod_count
   logic signed [         SLEW_W-1:0] slew_next;
 
   logic signed [          OUT_W-1:0] servo_term;
+  logic        [        2*SUM_W-1:0] addend_first;
+  logic        [        2*SUM_W-1:0] addend_rows;
+  logic        [          SUM_W-1:0] addend_total;
   logic signed [   ADDEND_SUM_W-1:0] addend_sum;
   logic        [         ADDEND_W:0] addend_next;
 
-  logic        [          SUM_W-1:0] time_subsec;
-  logic        [          SUM_W-1:0] jump_wide;
-  logic        [          SUM_W-1:0] addend_wide;
-  logic        [          SUM_W-1:0] second_once;
-  logic        [          SUM_W-1:0] second_twice;
+  logic        [        2*SUM_W-1:0] time_rows;
+  logic        [        2*SUM_W-1:0] once_rows;
+  logic        [        2*SUM_W-1:0] twice_rows;
   logic        [          SUM_W-1:0] sum_stay;
   logic        [          SUM_W-1:0] sum_once;
   logic        [          SUM_W-1:0] sum_twice;
   logic                              carry_once;
   logic                              carry_twice;
-  logic        [          SEC_W-1:0] sec_stay;
-  logic        [          SEC_W-1:0] sec_once;
-  logic        [          SEC_W-1:0] sec_twice;
+  logic        [        2*SUM_W-1:0] sec_stay_rows;
+  logic        [        2*SUM_W-1:0] sec_once_rows;
+  logic        [        2*SUM_W-1:0] sec_twice_rows;
+  logic        [          SUM_W-1:0] sec_stay;
+  logic        [          SUM_W-1:0] sec_once;
+  logic        [          SUM_W-1:0] sec_twice;
   logic        [          SEC_W-1:0] sec_next;
   logic        [       SUBSEC_W-1:0] subsec_next;
   logic                              jumping;
@@ -123,29 +138,58 @@ module mrl_tts_tod_count
   logic        [           NS_W-1:0] boundary_ns;
   logic        [     RESIDUAL_W-1:0] boundary_residual;
 
+  // Reduce three rows to a sum row and a carry row
+  // Multi-operand sums are written as carry-save rows feeding one two-operand adder, because the
+  // synthesis flow maps a plain sum of three or four terms to a much slower chain.
+  function automatic logic [2*SUM_W-1:0] carry_save(
+      input logic [SUM_W-1:0] first, input logic [SUM_W-1:0] second, input logic [SUM_W-1:0] third);
+    logic [SUM_W-2:0] majority;
+    majority = (first[SUM_W-2:0] & second[SUM_W-2:0]) | (first[SUM_W-2:0] & third[SUM_W-2:0]) |
+        (second[SUM_W-2:0] & third[SUM_W-2:0]);
+    return {majority, 1'b0, first ^ second ^ third};
+  endfunction
+
+  function automatic logic [SUM_W-1:0] add_rows(input logic [2*SUM_W-1:0] rows);
+    return rows[2*SUM_W-1:SUM_W] + rows[SUM_W-1:0];
+  endfunction
+
   // Normalize the offsets of this cycle's steps
   // A servo step lies within one second of zero and a commit step's sub-second part within
-  // [0, S), so their sum needs at most one carry or borrow. The second length of the next cycle
-  // is used because that is the one the offset is added under.
-  assign commit_subsec = i_commit_step ? {i_shadow.ns, i_shadow.frac} : '0;
-  assign commit_sec = i_commit_step ? i_shadow.sec : '0;
-  assign second_subsec = {i_second_next, {STAMP_FRAC_W{1'b0}}};
-  assign offset_sum = $signed(
-      {3'b000, commit_subsec}
-  ) + (i_step_valid ? JUMP_W'(i_step_offset) : '0);
-  assign offset_under = offset_sum + $signed({3'b000, second_subsec});
-  assign offset_over = offset_sum - $signed({3'b000, second_subsec});
+  // [0, S), so their sum needs at most one carry or borrow. Every candidate is formed from
+  // registers and the servo offset, and the commit decision, which comes late from the written
+  // value, only selects among them. The carry or borrow is kept as a small adjustment and added to
+  // the seconds in the next cycle, so no incrementer follows the selection.
+  assign servo_row = i_step_valid ? SUM_W'(i_step_offset) : '0;
+  assign shadow_row = SUM_W'({i_shadow.ns, i_shadow.frac});
+  assign second_row = SUM_W'({i_second, {STAMP_FRAC_W{1'b0}}});
+  assign under_rows = carry_save(shadow_row, servo_row, second_row);
+  assign over_rows = carry_save(shadow_row, servo_row, ~second_row);
+
+  assign servo_wrapped = servo_row + second_row;
+  assign both_stay = shadow_row + servo_row;
+  assign both_under = add_rows(under_rows);
+  assign both_over = add_rows(over_rows | CARRY_IN);
 
   always_comb begin
-    if (offset_sum < 0) begin
-      jump_sec = commit_sec - 1'b1;
-      jump_subsec = offset_under[OFFSET_SUBSEC_W-1:0];
-    end else if (offset_over >= 0) begin
-      jump_sec = commit_sec + 1'b1;
-      jump_subsec = offset_over[OFFSET_SUBSEC_W-1:0];
+    if (servo_row[JUMP_W-1]) begin
+      servo_adjust = -ADJUST_W'(1);
+      servo_subsec = servo_wrapped[OFFSET_SUBSEC_W-1:0];
     end else begin
-      jump_sec = commit_sec;
-      jump_subsec = offset_sum[OFFSET_SUBSEC_W-1:0];
+      servo_adjust = '0;
+      servo_subsec = servo_row[OFFSET_SUBSEC_W-1:0];
+    end
+  end
+
+  always_comb begin
+    if (both_stay[JUMP_W-1]) begin
+      both_adjust = -ADJUST_W'(1);
+      both_subsec = both_under[OFFSET_SUBSEC_W-1:0];
+    end else if (!both_over[JUMP_W-1]) begin
+      both_adjust = ADJUST_W'(1);
+      both_subsec = both_over[OFFSET_SUBSEC_W-1:0];
+    end else begin
+      both_adjust = '0;
+      both_subsec = both_stay[OFFSET_SUBSEC_W-1:0];
     end
   end
 
@@ -155,29 +199,42 @@ module mrl_tts_tod_count
       jump_set_r <= 1'b0;
       jump_step_r <= 1'b0;
       jump_sec_r <= '0;
+      jump_adjust_r <= '0;
       jump_subsec_r <= '0;
     end else begin
       jump_set_r  <= i_commit_set;
       jump_step_r <= !i_commit_set && (i_commit_step || i_step_valid);
       if (i_commit_set) begin
         jump_sec_r <= i_shadow.sec;
+        jump_adjust_r <= '0;
         jump_subsec_r <= {i_shadow.ns, i_shadow.frac};
-      end else if (i_commit_step || i_step_valid) begin
-        jump_sec_r <= jump_sec;
-        jump_subsec_r <= jump_subsec;
+      end else if (i_commit_step) begin
+        jump_sec_r <= i_shadow.sec;
+        jump_adjust_r <= both_adjust;
+        jump_subsec_r <= both_subsec;
+      end else if (i_step_valid) begin
+        jump_sec_r <= '0;
+        jump_adjust_r <= servo_adjust;
+        jump_subsec_r <= servo_subsec;
       end else begin
         jump_sec_r <= '0;
+        jump_adjust_r <= '0;
         jump_subsec_r <= '0;
       end
     end
   end
 
   // Take this cycle's slew amount
+  // The last amount is found on the low word alone, because |Q| can only be within the rate when
+  // the high word of Q is all zeros or all ones.
   assign slew_active = slew_r != '0;
   assign slew_positive = !slew_r[SLEW_W-1];
+  assign slew_fits_low = slew_r[LOW_W-1:0] <= i_slew_rate;
+  assign slew_wraps_low = ({1'b0, slew_r[LOW_W-1:0]} + {1'b0, i_slew_rate}) >> LOW_W != '0;
+  assign slew_last = slew_positive ? (slew_r[SLEW_W-1:LOW_W] == '0 && slew_fits_low) :
+      (slew_r[SLEW_W-1:LOW_W] == '1 && slew_wraps_low);
   assign slew_less = slew_r - $signed({{(SLEW_W - FRAC_W) {1'b0}}, i_slew_rate});
   assign slew_more = slew_r + $signed({{(SLEW_W - FRAC_W) {1'b0}}, i_slew_rate});
-  assign slew_last = slew_positive ? (slew_less[SLEW_W-1] || slew_less == '0) : !slew_more[SLEW_W-1];
 
   always_comb begin
     if (!slew_active) begin
@@ -220,9 +277,12 @@ module mrl_tts_tod_count
   // The sum can only go negative when the rate and the servo rate are both near their negative
   // limit, and it is clamped at zero there so that time never runs backward.
   assign servo_term = i_servo_rate_enable ? i_servo_rate : '0;
-  assign addend_sum = $signed(
-      {2'b00, i_increment}
-  ) + ADDEND_SUM_W'(i_rate) + ADDEND_SUM_W'(servo_term) + ADDEND_SUM_W'(slew_amount);
+  assign addend_first = carry_save(SUM_W'(i_increment), SUM_W'(i_rate), SUM_W'(servo_term));
+  assign addend_rows = carry_save(
+      addend_first[SUM_W-1:0], addend_first[2*SUM_W-1:SUM_W], SUM_W'(slew_amount)
+  );
+  assign addend_total = add_rows(addend_rows);
+  assign addend_sum = addend_total[ADDEND_SUM_W-1:0];
   assign addend_next = addend_sum < 0 ? '0 : addend_sum[ADDEND_W:0];
 
   always_ff @(posedge i_clk) begin
@@ -234,35 +294,54 @@ module mrl_tts_tod_count
   end
 
   // Form the three candidate sums in parallel
-  // The carry at S takes the sum less S, and a step can need a second carry. Each candidate is a
-  // separate adder so that the carry only selects among finished sums.
-  assign time_subsec = {2'b00, ns_r, frac_r};
-  assign jump_wide = {2'b00, jump_subsec_r, {(FRAC_W - STAMP_FRAC_W) {1'b0}}};
-  assign addend_wide = SUM_W'(addend_r);
-  assign second_once = {2'b00, i_second, {FRAC_W{1'b0}}};
-  assign second_twice = {1'b0, i_second, {(FRAC_W + 1) {1'b0}}};
-  assign sum_stay = time_subsec + addend_wide + jump_wide;
-  assign sum_once = time_subsec + addend_wide + jump_wide - second_once;
-  assign sum_twice = time_subsec + addend_wide + jump_wide - second_twice;
+  // The carry at S takes the sum less S, and a step can need a second carry. Each candidate has its
+  // own adder so that the carry only selects among finished sums. S is subtracted as its
+  // complement with the carry-in on the free bit of the carry row.
+  assign time_rows = carry_save(
+      {
+        2'b00, ns_r, frac_r
+      },
+      SUM_W'(addend_r),
+      {
+        2'b00, jump_subsec_r, {(FRAC_W - STAMP_FRAC_W) {1'b0}}
+      }
+  );
+  assign once_rows = carry_save(
+      time_rows[SUM_W-1:0], time_rows[2*SUM_W-1:SUM_W], ~{2'b00, i_second, {FRAC_W{1'b0}}}
+  ) | CARRY_IN;
+  assign twice_rows = carry_save(
+      time_rows[SUM_W-1:0], time_rows[2*SUM_W-1:SUM_W], ~{1'b0, i_second, {(FRAC_W + 1) {1'b0}}}
+  ) | CARRY_IN;
+  assign sum_stay = add_rows(time_rows);
+  assign sum_once = add_rows(once_rows);
+  assign sum_twice = add_rows(twice_rows);
   assign carry_once = !sum_once[SUM_W-1];
   assign carry_twice = !sum_twice[SUM_W-1] && jump_step_r;
 
-  assign sec_stay = sec_r + jump_sec_r;
-  assign sec_once = sec_r + jump_sec_r + SEC_W'(1);
-  assign sec_twice = sec_r + jump_sec_r + SEC_W'(2);
+  // Add the seconds with the step's adjustment and each carry count
+  assign sec_stay_rows = carry_save(SUM_W'(sec_r), SUM_W'(jump_sec_r), SUM_W'(jump_adjust_r));
+  assign sec_once_rows = carry_save(
+      SUM_W'(sec_r), SUM_W'(jump_sec_r), SUM_W'(jump_adjust_r + ADJUST_W'(1))
+  );
+  assign sec_twice_rows = carry_save(
+      SUM_W'(sec_r), SUM_W'(jump_sec_r), SUM_W'(jump_adjust_r + ADJUST_W'(2))
+  );
+  assign sec_stay = add_rows(sec_stay_rows);
+  assign sec_once = add_rows(sec_once_rows);
+  assign sec_twice = add_rows(sec_twice_rows);
 
   always_comb begin
     if (jump_set_r) begin
       sec_next = jump_sec_r;
       subsec_next = {jump_subsec_r, {(FRAC_W - STAMP_FRAC_W) {1'b0}}};
     end else if (carry_twice) begin
-      sec_next = sec_twice;
+      sec_next = sec_twice[SEC_W-1:0];
       subsec_next = sum_twice[SUBSEC_W-1:0];
     end else if (carry_once) begin
-      sec_next = sec_once;
+      sec_next = sec_once[SEC_W-1:0];
       subsec_next = sum_once[SUBSEC_W-1:0];
     end else begin
-      sec_next = sec_stay;
+      sec_next = sec_stay[SEC_W-1:0];
       subsec_next = sum_stay[SUBSEC_W-1:0];
     end
   end
@@ -300,16 +379,17 @@ module mrl_tts_tod_count
       pps_remain_r <= '0;
       residual_r <= '0;
       pps_sec_r <= '0;
+      pps_skip_r <= 1'b0;
       pps_count_r <= '0;
       pps_skipped_r <= '0;
     end else begin
       pps_edge_r <= pps_rise;
+      pps_skip_r <= boundary && i_pps_enable && pps_r;
       if (pps_rise) begin
         pps_r <= 1'b1;
         pps_remain_r <= i_pps_width - 1'b1;
         residual_r <= boundary_residual;
-        pps_sec_r <= sec_once;
-        pps_count_r <= pps_count_r + 1'b1;
+        pps_sec_r <= sec_once[SEC_W-1:0];
       end else if (pps_r) begin
         if (pps_remain_r == '0) begin
           pps_r <= 1'b0;
@@ -317,7 +397,12 @@ module mrl_tts_tod_count
           pps_remain_r <= pps_remain_r - 1'b1;
         end
       end
-      if (boundary && i_pps_enable && pps_r && pps_skipped_r != '1) begin
+
+      // Count from the registered flags, one cycle after the carry
+      if (pps_edge_r) begin
+        pps_count_r <= pps_count_r + 1'b1;
+      end
+      if (pps_skip_r && pps_skipped_r != '1) begin
         pps_skipped_r <= pps_skipped_r + 1'b1;
       end
     end
@@ -336,7 +421,24 @@ module mrl_tts_tod_count
   assign o_pps_count = pps_count_r;
   assign o_pps_skipped = pps_skipped_r;
 
-  wire unused_ok = &{1'b0, offset_under[JUMP_W-1:OFFSET_SUBSEC_W], sum_stay[SUM_W-1:SUBSEC_W]};
+  wire unused_ok = &{
+    1'b0,
+    servo_wrapped[SUM_W-1:OFFSET_SUBSEC_W],
+    both_stay[SUM_W-1:JUMP_W],
+    both_stay[JUMP_W-2:OFFSET_SUBSEC_W],
+    both_under[SUM_W-1:OFFSET_SUBSEC_W],
+    both_over[SUM_W-1:JUMP_W],
+    both_over[JUMP_W-2:OFFSET_SUBSEC_W],
+    servo_row[SUM_W-1:JUMP_W],
+    servo_row[JUMP_W-2:OFFSET_SUBSEC_W],
+    addend_total[SUM_W-1:ADDEND_SUM_W],
+    sum_stay[SUM_W-1:SUBSEC_W],
+    sum_once[SUM_W-2:SUBSEC_W],
+    sum_twice[SUM_W-2:SUBSEC_W],
+    sec_stay[SUM_W-1:SEC_W],
+    sec_once[SUM_W-1:SEC_W],
+    sec_twice[SUM_W-1:SEC_W]
+  };
 
 `ifndef SYNTHESIS
   // Time of day after one cycle, from the formulas of the specification
@@ -476,8 +578,8 @@ module mrl_tts_tod_count
   // Keep servo steps within the range the servo guarantees
   always @(posedge i_clk) begin
     if (i_rst_n && i_step_valid) begin
-      assume (i_step_offset < $signed({2'b00, i_second_next, {STAMP_FRAC_W{1'b0}}}) &&
-              i_step_offset > -$signed({2'b00, i_second_next, {STAMP_FRAC_W{1'b0}}}));
+      assume (i_step_offset < $signed({2'b00, i_second, {STAMP_FRAC_W{1'b0}}}) &&
+              i_step_offset > -$signed({2'b00, i_second, {STAMP_FRAC_W{1'b0}}}));
     end
   end
 
@@ -488,6 +590,17 @@ module mrl_tts_tod_count
       assert (!expect_valid_r || expect_back_r || time_now >= expect_before_r || second_wrap);
       assert (!expect_valid_r || !expect_normal_r || i_second != expect_second_r ||
               ns_r < i_second);
+      assert (sum_stay == {2'b00, ns_r, frac_r} + SUM_W'(addend_r) +
+              {2'b00, jump_subsec_r, {(FRAC_W - STAMP_FRAC_W) {1'b0}}});
+      assert (sum_once == sum_stay - {2'b00, i_second, {FRAC_W{1'b0}}});
+      assert (sum_twice == sum_stay - {1'b0, i_second, {(FRAC_W + 1) {1'b0}}});
+      assert (sec_stay == SUM_W'(sec_r) + SUM_W'(jump_sec_r) + SUM_W'(jump_adjust_r));
+      assert (sec_once == sec_stay + 1'b1);
+      assert (sec_twice == sec_stay + 2'd2);
+      assert (both_under == both_stay + second_row);
+      assert (both_over == both_stay - second_row);
+      assert (addend_total == SUM_W'(i_increment) + SUM_W'(i_rate) + SUM_W'(servo_term) +
+              SUM_W'(slew_amount));
       assert (slew_r == model_slew_r);
       assert (addend_r == model_addend_r);
       assert (slew_amount <= $signed(
@@ -495,7 +608,9 @@ module mrl_tts_tod_count
       ) && slew_amount >= -$signed(
           {1'b0, i_slew_rate}
       ));
-      assert (jump_step_r || jump_set_r || (jump_sec_r == '0 && jump_subsec_r == '0));
+      assert (jump_step_r || jump_set_r ||
+              (jump_sec_r == '0 && jump_adjust_r == '0 && jump_subsec_r == '0));
+      assert (!check_valid_r || !check_servo_r || i_second == expect_second_r);
     end
   end
 
@@ -540,15 +655,15 @@ module mrl_tts_tod_count
 
   property p_jump_clear;
     @(posedge i_clk) disable iff (!i_rst_n)
-      !jump_step_r && !jump_set_r |-> jump_sec_r == '0 && jump_subsec_r == '0;
+      !jump_step_r && !jump_set_r |-> jump_sec_r == '0 && jump_adjust_r == '0 && jump_subsec_r == '0;
   endproperty
   assert property (p_jump_clear);
 
   property p_servo_step_range;
     @(posedge i_clk) disable iff (!i_rst_n) i_step_valid |-> i_step_offset < $signed(
-        {2'b00, i_second_next, {STAMP_FRAC_W{1'b0}}}
+        {2'b00, i_second, {STAMP_FRAC_W{1'b0}}}
     ) && i_step_offset > -$signed(
-        {2'b00, i_second_next, {STAMP_FRAC_W{1'b0}}}
+        {2'b00, i_second, {STAMP_FRAC_W{1'b0}}}
     );
   endproperty
   assert property (p_servo_step_range);

@@ -55,7 +55,12 @@ step are formed by separate adders: the sum itself, the sum less S·2^32 and the
 The sign bits of the last two choose the result, so the carry at S only selects among finished
 sums and never follows the addition. Without a step only the first two are used, which is the carry
 rule of the specification. The second count is formed the same way, as the seconds plus the step's
-seconds plus 0, 1 or 2.
+seconds and adjustment plus 0, 1 or 2.
+
+Every sum of three or more terms is written as carry-save rows (a 3:2 compressor per bit) that feed
+one two-operand adder, and S is subtracted as its complement with the carry-in placed on the free
+low bit of the carry row. The synthesis flow maps a plain sum of three or four terms to a much
+slower chain.
 
 The addend A is a register. Its next value is the sum of the increment, ``TOD_RATE``, the servo
 rate when it is enabled and the slew amount of the cycle, taken in 38 bits. A negative sum is
@@ -68,16 +73,19 @@ Set and step
 A commit takes two cycles, which the specification gives as T(c+2). In the commit cycle the offset
 is normalized, and in the next cycle it is added to the time. The normalization combines a commit
 step and a servo step of the same cycle. The commit's sub-second part lies in [0, S) and the servo's
-offset within one second of zero, so their sum needs at most one carry or borrow, which is found
-the same way as the carry of the counter. The result is held in the step register (seconds and a
-46-bit sub-second part) and cleared in every other cycle, so the counter adds zero when nothing is
-pending. A set loads the shadow into the same register and the counter takes it in place of the
-sum, which also makes a set win over a servo step of the same cycle.
+offset within one second of zero, so their sum needs at most one carry or borrow. All candidates
+are formed from the shadow, S and the servo offset, and the commit decision, which depends on the
+written value, only selects among them at the end. The result is held in the step register: the
+shadow seconds, a 3-bit adjustment of −1, 0 or +1 second and a 46-bit sub-second part. The
+adjustment is added to the seconds in the next cycle, so no incrementer follows the selection. The
+register is cleared in every other cycle, so the counter adds zero when nothing is pending. A set
+loads the shadow into the same register and the counter takes it in place of the sum, which also
+makes a set win over a servo step of the same cycle.
 
-The step is normalized with the second length of the next cycle (``TOD_SECOND`` as it will be after
-a write in the commit cycle), because that is the length under which it is added. The servo must
-keep its offset within one second of that length. A simulation assertion (``p_servo_step_range``)
-checks it.
+The offset is normalized with S of the commit cycle. S cannot change before the step is applied,
+because a commit occupies the register port and a ``TOD_SECOND`` write in a cycle with a servo step
+is refused. The servo must keep its offset within one second of S. A simulation assertion
+(``p_servo_step_range``) checks it.
 
 The offset is captured in the commit cycle, so writes to the shadow after the commit never reach
 the running time. The counter needs at most two carries only when the time before the step is
@@ -100,7 +108,9 @@ PPS
 An edge needs a carry without a pending set or step, ``ENABLE`` and a low pulse. The decision is
 registered with the time, so ``o_pps`` comes from a flop. It is gated with ``i_rst_n`` to stay low
 while the reset is asserted, as ``o_tod_valid`` is. The pulse counter is loaded with ``PPS_WIDTH``
-at the edge, so a later write of the width applies to the next pulse only.
+at the edge, so a later write of the width applies to the next pulse only. ``PPS_COUNT`` and
+``PPS_SKIPPED`` are incremented from registered flags in the cycle after the edge or the skipped
+carry, which keeps the 32-bit incrementer away from the carry decision.
 
 The residual and the seconds of the edge are taken from the candidate less S·2^32, which is the
 selected time whenever an edge is allowed. This keeps the saturation test of the residual off the
@@ -114,7 +124,7 @@ even if one reached it. The refusals of the specification are formed from the ad
 value and the state of the current cycle, and a write or read side effect happens only when the
 access is not refused. The commit refusal compares the shadow nanoseconds with S and tests the slew
 remainder. The slew start refusal compares twice the rate with the increment, which avoids
-rounding of I/2.
+rounding of I/2. The ``TOD_SECOND`` refusal includes the servo step strobe of the same cycle.
 
 A read of ``TOD_NS`` copies T.sec and the 32-bit T.frac of the same cycle into holding registers.
 A read of ``PPS_RESIDUAL`` copies the seconds of the latest edge. Both holding registers reset to 0.
@@ -122,11 +132,16 @@ A read of ``PPS_RESIDUAL`` copies the seconds of the latest edge. Both holding r
 Timing
 ------
 
-The unit runs on ``i_clk`` at 125 MHz. The longest paths are expected to be the three 64-bit
-candidate sums and their selection into the time registers, the addend sum with its clamp, and the
-commit refusal, which reaches ``o_pslverr`` through ``mrl_tts_csr`` without a register. The
-servo step input goes through the normalization adders into the step register and meets nothing
-else in its cycle.
+The unit runs on ``i_clk`` at 125 MHz. Its longest internal paths are the three 64-bit candidate
+sums and their selection into the time registers, and the slew amount through the addend sum and
+its clamp. Three inputs start paths that end in this unit: the servo step offset, which runs
+through the normalization adders into the step register, the servo rate into the addend, and the
+written value, which reaches the step register only through the final selection and leaves as the
+commit refusal on ``o_pslverr`` without a register. Their margin depends on how late the servo and
+``mrl_tts_csr`` drive them. You can synthesize the unit alone with the core's configuration by
+setting ``MRL_TTS_LIST`` to a file list of the package and the two modules and naming
+``mrl_tts_tod`` as the top of ``scripts/synth.sh``. The constraints then give every input port
+30% of the period, which is more than the core's own flops take.
 
 Verification
 ------------
@@ -150,8 +165,8 @@ Test           Content
 ``advance``    random increments, rates and servo rates, short seconds, the clamp at
                zero, a second length lowered below the nanoseconds
 ``set_step``   random sets, commit steps and servo steps, both in one cycle, steps that
-               need two carries, the 48-bit second wrap, a servo step with a
-               ``TOD_SECOND`` write, refused commits
+               need two carries, the 48-bit second wrap, a ``TOD_SECOND`` write refused
+               in a servo step cycle, refused commits
 ``slew``       refusals, random offsets and rates, rate changes and cancels, amounts equal
                to the rate, zero offset, saturation of ``TOD_SLEW_REMAIN``
 ``pps``        widths, skipped carries, a pulse that outlives its enable, sets, steps and
@@ -168,8 +183,8 @@ that the time never decreases except by a set, a step with a negative part or th
 second count. The formula is written in the proof as one sum normalized with up to four carries,
 and it is checked whenever the time before the step is normalized. The job also proves that the
 slew remainder and the addend follow their formulas, that no slew amount exceeds the rate, that the
-settings stay inside their accepted ranges, and that a normalized time stays normalized while S is
-unchanged. Its environment (``formal/tts/mrl_tts_tod_env.sv``) drives the register port as
+settings stay inside their accepted ranges, that a normalized time stays normalized while S is
+unchanged, and that every carry-save adder equals the plain sum it replaces. Its environment (``formal/tts/mrl_tts_tod_env.sv``) drives the register port as
 ``mrl_tts_csr`` does and keeps servo steps within one second. ``formal/tts/tod_step_reach.sby``
 shows that a set, a step that needs two carries, a commit step with a servo step in the same cycle
 and a backward step are reachable, each within 4 steps of reset. Both jobs run in ``make formal``.
@@ -192,4 +207,5 @@ Property                        Meaning
 ``p_settings_in_range``         S, the increment and the width stay in their accepted ranges
 ``p_one_access``                the register port never reads and writes at once
 ``p_commit_blocked_by_slew``    no set or step is accepted while a slew runs
+``p_second_kept_under_step``    S does not change in the cycle after a servo step
 =============================== =================================================================
