@@ -3,9 +3,12 @@
 set netlist $::env(MRL_NETLIST)
 set reports $::env(MRL_REPORTS)
 set syn_dir [file dirname [file normalize [info script]]]
-set margin [expr {[info exists ::env(MRL_MARGIN)] ? $::env(MRL_MARGIN) : 1.222}]
 set platform $::env(PLATFORM_DIR)
 set sram $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+# Take the constraints and the timing margin of the configuration, the baseband's by default
+set sdc [expr {[info exists ::env(MRL_SDC)] ? $::env(MRL_SDC) : "$syn_dir/constraint.sdc"}]
+set margin [expr {[info exists ::env(MRL_MARGIN)] ? $::env(MRL_MARGIN) : 1.222}]
 
 # Read the technology and the slow corner libraries
 puts "repair: reading LEF and slow corner libraries"
@@ -23,11 +26,7 @@ foreach lib [glob $sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib] {
 puts "repair: linking $netlist"
 read_verilog $netlist
 link_design $::env(MRL_TOP)
-if {[info exists ::env(MRL_SDC)]} {
-  read_sdc $::env(MRL_SDC)
-} else {
-  read_sdc $syn_dir/constraint.sdc
-}
+read_sdc $sdc
 source $platform/setRC.tcl
 
 # Keep the resizer away from the cells the platform bars
