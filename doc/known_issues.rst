@@ -306,3 +306,76 @@ Weaknesses and untested paths
        refusal and wait-state tests run with the sample stream stopped, so no source sets a status
        bit, the counters hold still and only one measurement record is popped. The refused accesses
        are not repeated while channels, epochs or PPS edges are running.
+
+Time-transfer and servo core
+----------------------------
+
+These items belong to ``mrl_tts``. Its failing tests, if any, are also named here in literal form,
+so that ``make test`` counts them as known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Size
+     - ``make synth-tts`` gives about 56,600 cells with five 64x22 SRAM macros, against the plan's
+       budget of about 20,000 cells. The servo's shared multiplier and sequencer (about 17,000 cells),
+       the timestamp arithmetic with its extrapolation multiplies and the time-of-day counter's
+       parallel carry paths are the largest parts. No area target is set by the requirements.
+   * - Timestamp FIFO in SRAM
+     - The 16 entries of 105 bits exceed the 1,024-bit limit for flops, so they sit in five 64x22
+       macros, of which 16 words are used. The macros take 196,992 um², more than the 191,000 um² of
+       the flop FIFO they replace. Before layout the macros' data inputs miss hold by up to 0.506 ns,
+       which the layout's hold repair must fix. No layout of the core was run.
+   * - Clock constraints
+     - The constraints bound each crossing by one period of the receiving clock with
+       ``set_max_delay -ignore_clock_latency`` instead of ``set_clock_groups -asynchronous``, because
+       OpenSTA drops such bounds between asynchronous groups. The two clock-sampling paths of the
+       DDMTD are false paths, and their matching is a layout requirement that no run checks.
+   * - Metastability
+     - No bench models a metastable flop. The reference-reset sequence of the receive toggle, the
+       order of the two receive synchronizers and the edge cases of the pulse synchronizers rest on
+       the timing argument in the timestamp unit's design document, not on simulation.
+   * - Stopped helper clock
+     - If ``i_clk_dmtd`` stops, the DDMTD's lost and mismatch levels freeze in the helper domain and
+       the core sees no loss. Only the servo's ``SERVO_DMTD_TIMEOUT`` catches it, and an enable
+       written while the helper clock is stopped never starts a run.
+   * - Handshake proof bounds
+     - ``handshake.sby`` proves the crossing after a helper reset alone only while the helper clock
+       runs at most twice as fast as the core clock, and with both resets asserted together at
+       power-up. Without the ratio bound the proof fails.
+   * - DDMTD glitch threshold
+     - With 10 ps RMS jitter the beat transitions chatter over about ±60 helper cycles at N = 2^14,
+       so ``GLITCH`` must exceed that. A threshold that is too small gives extra edges, and results
+       that come faster than the handshake are replaced, which shows as a gap in their numbers.
+   * - DDMTD field change right after a disable
+     - An enable, a disable and a field change within about four core cycles can let the helper copy
+       the fields in the edge they change. That run is never started by the core, so no result or
+       flag from it is used, but the ``p_fields_copied`` assertion could fire. Not tested.
+   * - Receive stamps with a slow local clock
+     - When the local clock is slower than the reference, the local beat edge that dates the phase
+       can be uncertain by one beat, and the middle value used costs up to 250 ps within the
+       ``N/16`` limit on the slope.
+   * - Marks of two sources close together
+     - A stamp waits up to 2 cycles for the shared adder. A stamp of a source whose earlier stamp is
+       still waiting is dropped and counted. Receive marks at the allowed spacing of 4 reference
+       cycles, and pulses, can in rare phases be detected 2 cycles apart, and then a stamp can be
+       dropped when another source is active in the same cycles. The staging is simulated, not proven.
+   * - Pulse stamp duty cycle
+     - Pulse stamps assume a 50% duty cycle of ``i_clk``. A duty error adds to the pulse error.
+   * - Gate-level start from X
+     - The receive toggle and its flag stay unknown until the first reference reset ends.
+   * - Servo settings written during an update
+     - The program reads the gains, limits and thresholds in different steps, so an update can see a
+       mix of old and new values. Firmware must write them between updates. Not tested.
+   * - Second length written while a servo step is pending
+     - The time-of-day unit refuses a ``TOD_SECOND`` write while a servo step is pending, and the
+       servo tests the step's range again against the second of its strobe cycle. A write that
+       completes in the strobe cycle itself is not covered by a test.
+   * - Servo proofs
+     - The servo has no formal proof. Its unit bench compares every output in every cycle with a
+       fixed-point model.
+   * - Mutant share
+     - The core has ten mutant rows, two per unit, rather than thirty, to keep CI within its time.
