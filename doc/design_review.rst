@@ -348,7 +348,7 @@ and servo core interface specification, and the rows below name the tests in its
        clock is right. The local beat is only checked against the pull-in range of about 1/(4N), and
        that check raises status only.
      - ``tts.pull_in``, ``tts.pull_in_long`` in ``make test-tts-long``, ``tts.helper_mismatch``,
-       ``tts_dmtd.ratio_offset``, ``tts_dmtd.mismatch``
+       ``tts_dmtd.mismatch``, ``tts_dmtd.local_range``
    * - A grandmaster disciplined by the GNSS pulse has no reference clock. The DDMTD then sent nothing,
        the servo saw a lost reference, entered holdover and never left it, because leaving needed
        DDMTD results. A lost pulse raised nothing.
@@ -356,7 +356,7 @@ and servo core interface specification, and the rows below name the tests in its
      - Holdover is entered on faults of the selected source only: a lost beat or a mismatch in DDMTD
        mode, a missing pulse in pulse mode, no update within the timeout in firmware mode. Faults of
        the other sources are status only. A missing pulse raises its own interrupt.
-     - ``tts.hold_pulse``, ``tts.hold_dmtd``, ``tts.hold_firmware``, ``tts_servo.fault_selected``
+     - ``tts.hold_pulse``, ``tts.hold_dmtd``, ``tts.hold_firmware``, ``tts_servo.holdover_other``
    * - The residual port held 16 bits of 2^-16 ns, which covers 1 ns of an 8 ns cycle, so a residual
        of 2.75 ns came out as 0.75 ns and a delay line after it placed the edge 2 ns early.
      - high
@@ -369,7 +369,8 @@ and servo core interface specification, and the rows below name the tests in its
      - Receive stamps use the latest single-beat phase, extrapolated to the mark's cycle by the
        measured change per beat, and the fine flag is cleared when the extrapolation exceeds 1/8 cycle
        or the phase is older than two beats.
-     - ``tts.stamps_rate``, ``tts.dmtd_sweep``, ``tts_stamp.rx_offset``
+     - ``tts.stamps_rate``, ``tts.dmtd_sweep``, ``tts_stamp.rx_2ppm_k14_rise`` and the other
+       ``tts_stamp.rx_2ppm`` tests
    * - Pulse stamps sampled on both edges of an 8 ns clock resolve only 4 ns, so a budget of 1 ns for
        every pulse stamp failed for half of all arrivals.
      - high

@@ -136,3 +136,72 @@ The coverage figure comes from one `make coverage` run on an earlier state, befo
 test, the registered handover port, the candidate-cell check and the area cuts of this release. The
 statistical acquisition figures come from `make test-acq-stats` before the candidate-cell check,
 which those tests leave off.
+
+## Time-transfer and servo core
+
+`mrl_tts` is the first companion block, usable alone: its own top, file list (`rtl/mrl_tts.f`),
+APB4 slave with a 4 KiB map, interrupt, register header (`include/mrl_tts_regs.h`) and benches. It
+keeps a time of day on the clock it disciplines, measures that clock against a reference with a
+digital dual-mixer time-difference (DDMTD) phase detector, stamps link and pulse events, and steers
+the oscillator with a PI servo. It shares no logic with the baseband apart from the synchronizer,
+handshake and RAM wrappers in `rtl/common`.
+
+```
+ i_clk_ref --+------------------------------------------+
+             |  helper domain (i_clk_dmtd)              |  reference domain
+ i_clk ----+-|->+---------------------------------+     +-> rx toggle <-- i_rx_mark
+           | +->| mrl_tts_dmtd: samplers, deglitch|          |
+           |    | tags, phase, unwrap, average,   |          | two synchronizers, both edges
+           |    | periods, lost beat, mismatch    |          v
+           |    +---------------+-----------------+   +--------------+   FIFO (SRAM)
+           |        handshake   | results             | mrl_tts_stamp|<-- i_tx_mark, i_pps_in
+           |                    v                     | tx, rx, pulse|
+           |    +---------------+--+   pulse stamps   +------+-------+
+           |    | mrl_tts_servo    |<-----------------------+|
+           |    | PI, lock, hold   |--> o_dco_word           | time of day
+           |    +--------+---------+                         |
+           |      rate, step                          +------+-------+
+           |             +--------------------------->| mrl_tts_tod  |--> o_pps, o_pps_fine
+           |                                          | set, step,   |--> o_tod_sec, o_tod_ns
+           +------------------------------------------| slew, 1PPS   |
+                      core domain (i_clk)             +--------------+
+                                 mrl_tts_csr: APB4, registers, interrupts
+```
+
+### Features
+
+- Three clock domains, each with its own synchronous reset: the disciplined core clock, the helper
+  clock at f·N/(N+1) with N = 2^10 to 2^16, and the reference clock, which only toggles the receive
+  mark. Results cross in a request and acknowledge handshake that is proven across either reset.
+- DDMTD: two-flop samplers, deglitchers with a programmable threshold, edge tags, nearest-edge
+  phase in 2^-16 cycle, beat-by-beat unwrapped phase, averages over 1 to 256 beats, both beat
+  periods, a helper-ratio check on the reference beat, lost-beat detection.
+- Time of day: 48-bit seconds, 30-bit nanoseconds and a 32-bit fraction, a programmable increment,
+  signed rate adjust, programmable second length for tests, atomic set and step through a committed
+  shadow, bounded slew, 1PPS with programmable width on the first cycle at or after each second,
+  and the 20-bit residual on `o_pps_fine`.
+- Timestamps: transmit stamps exact to the cycle, receive stamps placed inside the local cycle by
+  the extrapolated single-beat DDMTD phase with a fine flag, pulse stamps on both clock edges
+  centred in their half cycle with a one-shot firmware correction, per-source delays, and a
+  16-entry FIFO popped whole with sequence numbers, loss counts and a sticky overflow.
+- Servo: PI with mantissa-and-shift gains on one two-stage multiplier, DDMTD, pulse or firmware
+  measurement, DCO word or time-of-day rate actuator, clamps with anti-windup, a one-time step in
+  the time modes, lock detection with hysteresis, holdover on faults of the selected source only
+  with the averaged output, and resume after a set number of good updates.
+
+### Documents and commands
+
+| Document or command | Contents |
+|---|---|
+| `doc/tts/interface.rst` | ports, clocks and resets, register map, timestamp records, servo arithmetic |
+| `doc/tts/units/*.rst` | design of the DDMTD, time of day, timestamp, servo and register units |
+| `make test-tts` | the core's top-level bench (part of `make test`) |
+| `make test-tts_dmtd`, `make test-tts_tod`, `make test-tts_stamp`, `make test-tts_servo` | unit benches (part of `make test`) |
+| `make test-tts-long` | the pull-in at N = 2^14 |
+| `make synth-tts` | synthesis of the core alone at 125 MHz and slow-corner timing |
+
+`make lint`, `make elab`, `make formal` and `make mutants` cover the core as well as the baseband.
+
+### Measured results
+
+TTS_RESULTS_TABLE
