@@ -5,7 +5,7 @@
 module tts_tod_tb;
   import mrl_tts_pkg::*;
 
-`include "tts_tod_model.svh"
+  `include "tts_tod_model.svh"
 
   localparam int MISMATCH_SHOWN = 8;
 
@@ -13,37 +13,37 @@ module tts_tod_tb;
   always #4 clk = ~clk;
 
   // Core signals
-  logic                                rst_n;
-  logic                                psel;
-  logic                                penable;
-  logic                                pwrite;
-  logic             [REG_ADDR_W-1:0]   paddr;
-  logic             [REG_DATA_W-1:0]   pwdata;
-  logic             [           3:0]   pstrb;
-  logic             [REG_DATA_W-1:0]   prdata;
-  logic                                pready;
-  logic                                pslverr;
-  logic                                irq;
-  logic signed      [     OUT_W-1:0]   servo_rate;
-  logic                                servo_rate_enable;
-  logic                                step_valid;
-  logic signed      [  OFFSET_W-1:0]   step_offset;
-  logic             [     IRQ_W-1:0]   bench_events;
-  logic             [     IRQ_W-1:0]   irq_events;
-  tts_reg_req_t                        reg_tod;
-  tts_reg_req_t                        reg_stub        [3];
-  tts_reg_rsp_t                        rsp_tod;
-  tts_reg_rsp_t                        rsp_stub        [3];
-  tts_time_t                           tod_time;
-  logic             [    ADDEND_W:0]   tod_addend;
-  logic             [      NS_W-1:0]   tod_second;
-  logic                                tod_valid;
-  logic                                pps;
-  logic             [RESIDUAL_W-1:0]   pps_fine;
-  logic             [     SEC_W-1:0]   tod_sec;
-  logic             [      NS_W-1:0]   tod_ns;
-  logic                                irq_pps;
-  logic                                irq_slew_done;
+  logic                          rst_n;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic         [REG_ADDR_W-1:0] paddr;
+  logic         [REG_DATA_W-1:0] pwdata;
+  logic         [           3:0] pstrb;
+  logic         [REG_DATA_W-1:0] prdata;
+  logic                          pready;
+  logic                          pslverr;
+  logic                          irq;
+  logic signed  [     OUT_W-1:0] servo_rate;
+  logic                          servo_rate_enable;
+  logic                          step_valid;
+  logic signed  [  OFFSET_W-1:0] step_offset;
+  logic         [     IRQ_W-1:0] bench_events;
+  logic         [     IRQ_W-1:0] irq_events;
+  tts_reg_req_t                  reg_tod;
+  tts_reg_req_t                  reg_stub          [3];
+  tts_reg_rsp_t                  rsp_tod;
+  tts_reg_rsp_t                  rsp_stub          [3];
+  tts_time_t                     tod_time;
+  logic         [    ADDEND_W:0] tod_addend;
+  logic         [      NS_W-1:0] tod_second;
+  logic                          tod_valid;
+  logic                          pps;
+  logic         [RESIDUAL_W-1:0] pps_fine;
+  logic         [     SEC_W-1:0] tod_sec;
+  logic         [      NS_W-1:0] tod_ns;
+  logic                          irq_pps;
+  logic                          irq_slew_done;
 
   mrl_tts_csr u_csr (
       .i_clk       (clk),
@@ -167,8 +167,15 @@ module tts_tod_tb;
     end else begin
       if (tod_sec != model.sec[SEC_W-1:0] || tod_ns != NS_W'(model.ns()) ||
           u_tod.time_frac != FRAC_W'(model.frac())) begin
-        mismatch($sformatf("time %0d.%09d+%08h, model %0d.%09d+%08h", tod_sec, tod_ns,
-                           u_tod.time_frac, model.sec, model.ns(), model.frac()));
+        mismatch($sformatf(
+                 "time %0d.%09d+%08h, model %0d.%09d+%08h",
+                 tod_sec,
+                 tod_ns,
+                 u_tod.time_frac,
+                 model.sec,
+                 model.ns(),
+                 model.frac()
+                 ));
       end
       if (tod_time.sec != tod_sec || tod_time.ns != tod_ns ||
           tod_time.frac != u_tod.time_frac[FRAC_W-1:FRAC_W-STAMP_FRAC_W]) begin
@@ -190,7 +197,7 @@ module tts_tod_tb;
 
       expect_ready = psel && penable && (model.setup_write || model.read_wait);
       expect_error = 1'b0;
-      expect_data = '0;
+      expect_data  = '0;
       if (expect_ready && model.setup_write) begin
         expect_error = model.refused(1, model.setup_addr, pwdata, pstrb, step_valid);
       end else if (expect_ready) begin
@@ -198,9 +205,16 @@ module tts_tod_tb;
         expect_data  = model.read_data;
       end
       if (pready != expect_ready || pslverr != expect_error || prdata != expect_data) begin
-        mismatch($sformatf("APB at %03h: ready %0b error %0b data %08h, model %0b %0b %08h",
-                           model.setup_addr, pready, pslverr, prdata, expect_ready,
-                           expect_error, expect_data));
+        mismatch($sformatf(
+                 "APB at %03h: ready %0b error %0b data %08h, model %0b %0b %08h",
+                 model.setup_addr,
+                 pready,
+                 pslverr,
+                 prdata,
+                 expect_ready,
+                 expect_error,
+                 expect_data
+                 ));
       end
     end
   end

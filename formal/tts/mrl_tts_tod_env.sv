@@ -66,11 +66,13 @@ module mrl_tts_tod_env
       .o_irq_slew_done    (irq_slew_done)
   );
 
+`ifndef FORMAL_SUMS_ONLY
   // Outputs follow the counter
   always @(posedge i_clk) begin
     if (i_rst_n) begin
       assert (tod_sec == time_now.sec && tod_ns == time_now.ns);
     end
   end
+`endif
 
 endmodule

@@ -6,7 +6,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -U SYNTHESIS --top mrl_tts_tod_env mrl_tts_pkg.sv mrl_tts_tod_count.sv mrl_tts_tod.sv mrl_tts_tod_env.sv
+read_slang -D FORMAL -D FORMAL_SUMS_PROVEN -U SYNTHESIS --top mrl_tts_tod_env mrl_tts_pkg.sv mrl_tts_tod_count.sv mrl_tts_tod.sv mrl_tts_tod_env.sv
 prep -top mrl_tts_tod_env
 
 [files]

@@ -304,6 +304,7 @@ module mrl_tts_tod
   assign o_tod_ns = time_ns;
 
 `ifdef FORMAL
+`ifndef FORMAL_SUMS_ONLY
   // Keep the settings inside their accepted ranges
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -314,6 +315,7 @@ module mrl_tts_tod
       assert (!(write && i_reg.addr == ADDR_TOD_SECOND && i_step_valid));
     end
   end
+`endif
 `else
 `ifndef SYNTHESIS
   property p_settings_in_range;

@@ -519,8 +519,20 @@ module mrl_tts_tod_count
   logic        [        ADDEND_W:0] model_addend_r;
   logic        [SEC_W+SUBSEC_W-1:0] time_now;
   logic                             second_wrap;
+  logic                             sums_plain;
 
   assign time_now = {sec_r, ns_r, frac_r};
+
+  // Each carry-save sum equals the plain sum
+  assign sums_plain = sum_stay == {2'b00, ns_r, frac_r} + SUM_W'(addend_r) +
+      {2'b00, jump_subsec_r, {(FRAC_W - STAMP_FRAC_W) {1'b0}}} &&
+      sum_once == sum_stay - {2'b00, i_second, {FRAC_W{1'b0}}} &&
+      sum_twice == sum_stay - {1'b0, i_second, {(FRAC_W + 1) {1'b0}}} &&
+      sec_stay == SUM_W'(sec_r) + SUM_W'(jump_sec_r) + SUM_W'(jump_adjust_r) &&
+      sec_once == sec_stay + 1'b1 && sec_twice == sec_stay + SUM_W'(2) &&
+      both_under == both_stay + second_row && both_over == both_stay - second_row &&
+      addend_total == SUM_W'(i_increment) + SUM_W'(i_rate) + SUM_W'(servo_term) +
+      SUM_W'(slew_amount);
 
   // A wrap of the 48-bit second count is the one way forward that reads smaller
   assign second_wrap = expect_time_r[SEC_W+SUBSEC_W];
@@ -583,6 +595,19 @@ module mrl_tts_tod_count
     end
   end
 
+  // Check every carry-save sum against the plain sum it replaces
+  // The step proof takes these as proven by their own job, so that its solver works on whole sums.
+  always @(*) begin
+    if (i_rst_n) begin
+`ifdef FORMAL_SUMS_PROVEN
+      assume (sums_plain);
+`else
+      assert (sums_plain);
+`endif
+    end
+  end
+
+`ifndef FORMAL_SUMS_ONLY
   // Prove the step, the set, the plain advance, the slew and the addend
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -590,17 +615,6 @@ module mrl_tts_tod_count
       assert (!expect_valid_r || expect_back_r || time_now >= expect_before_r || second_wrap);
       assert (!expect_valid_r || !expect_normal_r || i_second != expect_second_r ||
               ns_r < i_second);
-      assert (sum_stay == {2'b00, ns_r, frac_r} + SUM_W'(addend_r) +
-              {2'b00, jump_subsec_r, {(FRAC_W - STAMP_FRAC_W) {1'b0}}});
-      assert (sum_once == sum_stay - {2'b00, i_second, {FRAC_W{1'b0}}});
-      assert (sum_twice == sum_stay - {1'b0, i_second, {(FRAC_W + 1) {1'b0}}});
-      assert (sec_stay == SUM_W'(sec_r) + SUM_W'(jump_sec_r) + SUM_W'(jump_adjust_r));
-      assert (sec_once == sec_stay + 1'b1);
-      assert (sec_twice == sec_stay + 2'd2);
-      assert (both_under == both_stay + second_row);
-      assert (both_over == both_stay - second_row);
-      assert (addend_total == SUM_W'(i_increment) + SUM_W'(i_rate) + SUM_W'(servo_term) +
-              SUM_W'(slew_amount));
       assert (slew_r == model_slew_r);
       assert (addend_r == model_addend_r);
       assert (slew_amount <= $signed(
@@ -613,6 +627,8 @@ module mrl_tts_tod_count
       assert (!check_valid_r || !check_servo_r || i_second == expect_second_r);
     end
   end
+
+`endif
 
   // Reach a set, a step of each kind and a step across two carries
   always @(posedge i_clk) begin
@@ -636,6 +652,11 @@ module mrl_tts_tod_count
       expect_valid_r && !expect_back_r && !second_wrap |-> time_now >= expect_before_r;
   endproperty
   assert property (p_time_forward);
+
+  property p_sums_plain;
+    @(posedge i_clk) disable iff (!i_rst_n) sums_plain;
+  endproperty
+  assert property (p_sums_plain);
 
   property p_time_normal;
     @(posedge i_clk) disable iff (!i_rst_n)

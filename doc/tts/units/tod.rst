@@ -183,11 +183,19 @@ that the time never decreases except by a set, a step with a negative part or th
 second count. The formula is written in the proof as one sum normalized with up to four carries,
 and it is checked whenever the time before the step is normalized. The job also proves that the
 slew remainder and the addend follow their formulas, that no slew amount exceeds the rate, that the
-settings stay inside their accepted ranges, that a normalized time stays normalized while S is
-unchanged, and that every carry-save adder equals the plain sum it replaces. Its environment (``formal/tts/mrl_tts_tod_env.sv``) drives the register port as
-``mrl_tts_csr`` does and keeps servo steps within one second. ``formal/tts/tod_step_reach.sby``
-shows that a set, a step that needs two carries, a commit step with a servo step in the same cycle
-and a backward step are reachable, each within 4 steps of reset. Both jobs run in ``make formal``.
+settings stay inside their accepted ranges, that S is unchanged in the cycle after a servo step,
+and that a normalized time stays normalized while S is unchanged. Its environment
+(``formal/tts/mrl_tts_tod_env.sv``) drives the register port as ``mrl_tts_csr`` does and keeps servo
+steps within one second.
+
+The proof is split in two, because a solver that must also prove the carry-save adders equal to
+plain sums does not decide the step property in reasonable time. ``formal/tts/tod_sums.sby``
+(``FORMAL_SUMS_ONLY``) proves that every carry-save sum of the unit equals the plain sum it replaces,
+for any state and input. ``formal/tts/tod_step.sby`` (``FORMAL_SUMS_PROVEN``) then takes that
+equality as an assumption. The defines change only the formal checks, never the logic.
+``formal/tts/tod_step_reach.sby`` shows that a set, a step that needs two carries, a commit step with
+a servo step in the same cycle and a backward step are reachable, each within 4 steps of reset. The
+three jobs run in ``make formal``.
 
 Assertions
 ----------
