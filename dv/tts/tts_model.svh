@@ -134,6 +134,9 @@ class TtsModel;
   longint refused_count;
   bit check_outputs;
   bit use_probe;
+  bit servo_step_now;
+  bit [31:0] pps_count_shown;
+  bit [15:0] pps_skipped_shown;
   longint firmware_update_cycle;
   function new();
     foreach (REG_TABLE[i]) begin
@@ -173,6 +176,8 @@ class TtsModel;
     pps_sec = 0;
     pps_count = 0;
     pps_skipped = 0;
+    pps_count_shown = 0;
+    pps_skipped_shown = 0;
     tod_hold_sec = 0;
     tod_hold_frac = 0;
     pps_hold_sec = 0;
@@ -228,7 +233,7 @@ class TtsModel;
     old = regs[address];
     case (address)
       TOD_INCR_NS: return data[3:0] == 0;
-      TOD_SECOND: return data[29:0] < 1000 || data[29:0] > 1_000_000_000;
+      TOD_SECOND: return data[29:0] < 1000 || data[29:0] > 1_000_000_000 || servo_step_now;
       TOD_COMMIT:
       return data[1:0] == 2'b00 || data[1:0] == 2'b11 || longint'(regs[TOD_SHADOW_NS][29:0]) >= second_length() ||
           slew_busy();
@@ -296,8 +301,8 @@ class TtsModel;
       end
       PPS_SEC_LO: value = pps_hold_sec[31:0];
       PPS_SEC_HI: value = 32'(pps_hold_sec[47:32]);
-      PPS_COUNT: value = pps_count;
-      PPS_SKIPPED: value = 32'(pps_skipped);
+      PPS_COUNT: value = pps_count_shown;
+      PPS_SKIPPED: value = 32'(pps_skipped_shown);
       PULSE_CORR: begin
         known = pulse_corr_known;
         value = regs[address];
@@ -557,6 +562,10 @@ class TtsModel;
       if (slew_remain == 0) slew_done_cycles.push_back(cycle_index + 1);
     end
 
+    // The counters show an edge or a skipped carry from the cycle after it
+    pps_count_shown = pps_count;
+    pps_skipped_shown = pps_skipped;
+
     // PPS edge, width and skipped carries
     rising = carry && regs[PPS_CTRL][0] && !pps;
     // A carry counts as skipped only when it would otherwise have made an edge
@@ -599,11 +608,13 @@ class TtsModel;
       return;
     end
     state_in_reset = 0;
+    servo_step_now = use_probe && s.probe_bound && s.servo_step === 1'b1;
 
-    // A transmit mark is stamped with T of its cycle c and TX_DELAY as held in c + 1, and
-    // enters the FIFO at the end of c + 3 if TS_CTRL enables the source then
+
+    // A transmit mark is stamped with T of its cycle c and TX_DELAY as held in c + 1, and enters
+    // the FIFO if TS_CTRL enables the source in c + 2
     if (s.tx_mark) tx_marks.push_back('{now, cycle_index, 0});
-    while (tx_marks.size() > 0 && tx_marks[0].cycle + 3 == cycle_index) begin
+    while (tx_marks.size() > 0 && tx_marks[0].cycle + 2 == cycle_index) begin
       stamp_t stamp;
       if (regs[TS_CTRL][0]) begin
         stamp = stamp_of(tx_marks[0].time_of_day, tx_marks[0].delay);
