@@ -509,6 +509,7 @@
       lock_settings = '{lock_window: 5, lock_declare: LOCK_DECLARE, lock_lose: LOCK_LOSE,
                         cn0_window: CN0_WINDOW, cn0_declare: CN0_DECLARE, cn0_lose: CN0_LOSE};
       place_lock_sky(starts);
+      pps_edges_seen = 0;
       program_dump_lengths('{1, 1, 1, 1});
       write_reg("LOOP_BITSYNC_CONFIG", regs.put_field("LOOP_BITSYNC_CONFIG_THRESHOLD", 1) |
                                        regs.put_field("LOOP_BITSYNC_CONFIG_MARGIN", 1));
