@@ -1,13 +1,13 @@
 # Murrelet-GNSS timing constraints
 
 # Core clock at 81.84 MHz
-set clock_period 12.219
-create_clock -name i_clk -period $clock_period [get_ports i_clk]
+set clk_period 12.219
+create_clock -name i_clk -period $clk_period [get_ports i_clk]
 
 # Port budgets
-set input_max [expr {0.30 * $clock_period}]
+set input_max [expr {0.30 * $clk_period}]
 set input_min 0.30
-set output_max [expr {0.30 * $clock_period}]
+set output_max [expr {0.30 * $clk_period}]
 set output_min -0.20
 
 # Apply the budgets to every synchronous port
