@@ -80,7 +80,7 @@ except the two commits and the handover request below.
 Access                                          Wait states ``o_pready`` high in access cycle
 =============================================== =========== ==================================
 Write, except the commits below                 0           1st
-Write of ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI`` 1           2nd
+Write of ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI`` 2           3rd
 Write of ``HO_REQUEST`` with ``START`` set      0 or 1      1st, or 2nd while the target's
                                                             result entry is being read
 Read, except ``MEAS_DATA``                      1           2nd
@@ -407,7 +407,7 @@ Period and offset changes
 
 A write of ``PPS_PERIOD_LO`` or ``PPS_OFFSET_LO`` goes to a shadow register. A write of
 ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI`` commits the high word together with the shadowed low word.
-The commit takes one wait state, and ``w`` below is the cycle in which the write completes. Reads
+The commit takes two wait states, and ``w`` below is the cycle in which the write completes. Reads
 return the committed period and the pending offset, not the shadows.
 
 A commit has a change ``D``. For a period ``P'``, ``D = P' - P``. For an offset ``O'``, ``D = O'``.

@@ -50,14 +50,15 @@ Access                              Block wait       Wait states at the APB port
 Read, except ``MEAS_DATA``          0                1
 ``MEAS_DATA`` read                  1                2
 Write, except the commits           0                0
-``PPS_PERIOD_HI`` or                1                1
+``PPS_PERIOD_HI`` or                2                2
 ``PPS_OFFSET_HI`` write
 =================================== ================ ====================================
 
 The ``MEAS_DATA`` block wait comes from the 256 × 32 dual-port RAM of the FIFO, which has one cycle
 of read latency. The read pointer advances in the first access cycle and the word is returned in
-the second. The commit wait comes from the guard check of the time unit, which needs an 80-bit
-addition and two comparisons after the change is formed.
+the second. The commit waits come from the guard check of the time unit, which forms the change in
+the first access cycle and registers its decision in the second, so the refusal of a commit reaches
+``o_pslverr`` from a flop.
 
 Because every read waits for the data register, a block can give its status reads any fixed latency
 without a change in ``mrl_csr``. ``o_prdata`` is ``read_data_r`` itself, which is 0 in every cycle
@@ -130,7 +131,7 @@ Property                             Meaning
 ==================================== ===========================================================
 ``p_error_with_ready``               PSLVERR only with PREADY
 ``p_ready_in_access``                PREADY only in an access cycle outside reset
-``p_write_wait``                     a write takes at most one wait state
+``p_write_wait``                     a write takes at most two wait states
 ``p_read_after_block``               a read completes in the cycle after its block answers, once
 ``p_read_data_held``                 held read data is shown only inside its read transfer
 ``p_enable_after_setup`` (assumed)   the master follows setup with access

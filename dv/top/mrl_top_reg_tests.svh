@@ -27,7 +27,7 @@
     localparam bit [11:0] LOOP_RESERVED_FIRST = 12'h51C;
     localparam bit [11:0] LOOP_CH_STRIDE = 12'h020;
     localparam int MEAS_POP_WAIT_STATES = 2;
-    localparam int COMMIT_WAIT_STATES = 1;
+    localparam int COMMIT_WAIT_STATES = 2;
 
     // Issue a START to channel 1 through CMD_ISSUE, and set bit 0 of ACQ_CONTROL and HO_REQUEST
     localparam bit [31:0] SUB_WORD_ACTION = 32'h0000_0201;

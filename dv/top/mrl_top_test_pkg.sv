@@ -686,7 +686,7 @@ package mrl_top_test_pkg;
       string base;
       base = is_offset ? "PPS_OFFSET" : "PPS_PERIOD";
       write_reg({base, "_LO"}, value[31:0]);
-      while (now() < w - 3) wait_cycles(1);
+      while (now() < w - 2 - COMMIT_WAIT_STATES) wait_cycles(1);
       regs.write({base, "_HI"}, 32'(value[47:32]), error);
       expect_equal("commit cycle", last_access(), w);
       expected = judge_commit(is_offset, value, last_access());

@@ -25,6 +25,8 @@ module mrl_time_pps
   localparam logic [31:0] PPS_GUARD_RESET = 32'd81_840;
   localparam logic [31:0] PPS_GUARD_MIN = 32'd16;
   localparam logic [SPAN_W-1:0] PPS_PERIOD_RESET = 48'h04E0_C780_0000;
+  localparam logic signed [DELTA_W-1:0] OFFSET_MAX = DELTA_W'(48'sh7FFF_FFFF_FFFF);
+  localparam logic signed [DELTA_W-1:0] OFFSET_MIN = -DELTA_W'(49'sh0_8000_0000_0000);
 
   // PPS schedule
   logic                         pps_en_r;
@@ -37,10 +39,9 @@ module mrl_time_pps
   logic        [          31:0] offset_shadow_r;
   logic        [  TARGET_W-1:0] pps_target_r;
   logic signed [   DELTA_W-1:0] pps_interval_r;
-  cycle_t                       pps_horizon_r;
-  logic signed [  MARGIN_W-1:0] pps_margin_r;
   cycle_t                       pps_edge_pre_r;
   logic                         pps_edge_valid_r;
+  logic                         enable_blocked_r;
 
   // Pulse and edge
   logic                         pps_out_r;
@@ -50,12 +51,13 @@ module mrl_time_pps
 
   // Commit in flight
   logic                         commit_second_r;
+  logic                         commit_third_r;
   logic                         commit_period_r;
   logic signed [   DELTA_W-1:0] commit_delta_r;
-  logic        [    SPAN_W-1:0] commit_period_value_r;
-  logic signed [   DELTA_W-1:0] commit_follow_r;
-  logic signed [   DELTA_W-1:0] commit_follow_deferred_r;
-  logic signed [   DELTA_W-1:0] commit_offset_after_r;
+  logic signed [   DELTA_W-1:0] commit_bare_r;
+  logic signed [   DELTA_W-1:0] commit_span_r;
+  logic                         commit_apply_r;
+  logic                         commit_refused_r;
 
   // High-word holding registers
   logic        [          31:0] pps_next_hold_r;
@@ -63,32 +65,40 @@ module mrl_time_pps
   logic        [          31:0] pps_edge_hold_r;
 
   logic                         is_commit;
+  logic                         is_period;
   logic                         commit_first;
   logic        [    SPAN_W-1:0] commit_value;
-  logic signed [   DELTA_W-1:0] stage_delta;
-  logic signed [   DELTA_W-1:0] stage_change;
-  logic signed [   DELTA_W-1:0] offset_next;
-  logic signed [   DELTA_W-1:0] span_next;
-  logic signed [   DELTA_W-1:0] stage_follow;
-  logic signed [   DELTA_W-1:0] stage_follow_deferred;
-  logic signed [   DELTA_W-1:0] stage_offset_after;
-  logic        [          32:0] width_guard_sum;
-  logic signed [   DELTA_W-1:0] width_guard;
-  cycle_t                       pulse_end_guard;
-  logic                         enable_refused;
+  logic signed [   DELTA_W-1:0] value_wide;
   logic signed [   DELTA_W-1:0] period_wide;
   logic signed [   DELTA_W-1:0] offset_wide;
-  logic        [  TARGET_W-1:0] candidate_target;
-  logic signed [  MARGIN_W-1:0] margin_after;
-  logic                         commit_immediate;
-  logic                         commit_in_pulse;
+  logic signed [   DELTA_W-1:0] offset_next;
+  logic signed [   DELTA_W-1:0] span_next;
+  logic signed [   DELTA_W-1:0] stage_delta;
+  logic signed [   DELTA_W-1:0] stage_bare;
+  logic signed [   DELTA_W-1:0] stage_span;
+  logic        [          32:0] width_guard_sum;
+  logic signed [   DELTA_W-1:0] width_guard;
+  cycle_t                       pulse_guard_next;
+  logic                         enable_blocked_next;
+  logic                         enable_refused;
+  logic signed [  MARGIN_W-1:0] target_wide;
+  logic signed [  MARGIN_W-1:0] horizon_end;
+  logic signed [  MARGIN_W-1:0] margin_next;
+  logic signed [  MARGIN_W-1:0] reach_hold;
+  logic signed [  MARGIN_W-1:0] reach_fire;
+  logic signed [  MARGIN_W-1:0] reach;
+  logic        [          32:0] pulse_floor;
+  logic                         pulse_at_end;
+  logic                         reach_in_pulse;
+  logic signed [   DELTA_W-1:0] interval_sum;
+  logic signed [   DELTA_W-1:0] offset_sum;
+  logic signed [   DELTA_W-1:0] follow;
   logic signed [   DELTA_W-1:0] interval_after;
-  logic signed [   DELTA_W-1:0] follow_immediate;
   logic signed [   DELTA_W-1:0] offset_after;
-  logic signed [   DELTA_W-1:0] follow_deferred;
-  logic                         commit_refused;
-  logic                         commit_deferred_done;
-  logic                         commit_immediate_done;
+  logic                         judge_apply;
+  logic                         judge_refused;
+  logic                         commit_apply_done;
+  logic                         commit_defer_done;
   logic                         pps_fire;
   logic signed [   DELTA_W-1:0] fire_span;
   cycle_t                       horizon_next;
@@ -96,18 +106,22 @@ module mrl_time_pps
   logic        [  TARGET_W-1:0] fire_target_deferred;
   logic                         target_write;
 
-  // Hold a commit for one wait state
+  // Hold a commit for two wait states
   assign is_commit = i_reg_write && (i_reg_addr == ADDR_PPS_PERIOD_HI ||
                                      i_reg_addr == ADDR_PPS_OFFSET_HI);
-  assign o_hold = is_commit && !commit_second_r;
+  assign is_period = i_reg_addr == ADDR_PPS_PERIOD_HI;
+  assign o_hold = is_commit && !commit_third_r;
+  assign commit_first = i_reg_sel && is_commit && !commit_second_r && !commit_third_r;
 
   // Judge the PPS register writes
+  // A write never completes in the cycle after another one, so the enable refusal is judged a
+  // cycle ahead on the counter, pulse and settings of that cycle.
   assign width_guard_sum = {1'b0, pps_width_r} + {1'b0, pps_guard_r};
   assign width_guard = $signed({1'b0, width_guard_sum, 16'h0000});
-  assign pulse_end_guard = pps_horizon_r + cycle_t'(pps_count_r) + 1'b1;
-  assign enable_refused = i_reg_wdata[0] && !pps_en_r && (pps_start_r <= pps_horizon_r || $signed(
-      {2'b00, pps_period_r}
-  ) < width_guard || (pps_out_r && pps_start_r <= pulse_end_guard));
+  assign pulse_guard_next = i_cycle + cycle_t'(pps_guard_r) + cycle_t'(pps_count_r) + 1'b1;
+  assign enable_blocked_next = pps_start_r <= horizon_next || period_wide < width_guard ||
+      (pps_out_r && pps_count_r != '0 && pps_start_r <= pulse_guard_next);
+  assign enable_refused = i_reg_wdata[0] && !pps_en_r && enable_blocked_r;
 
   always_comb begin
     o_refused = 1'b0;
@@ -116,100 +130,98 @@ module mrl_time_pps
         ADDR_PPS_CONTROL: o_refused = enable_refused;
         ADDR_PPS_WIDTH: o_refused = pps_en_r || i_reg_wdata == 32'd0;
         ADDR_PPS_GUARD: o_refused = pps_en_r || i_reg_wdata < PPS_GUARD_MIN;
-        ADDR_PPS_PERIOD_HI, ADDR_PPS_OFFSET_HI: o_refused = commit_refused;
+        ADDR_PPS_PERIOD_HI, ADDR_PPS_OFFSET_HI: o_refused = commit_refused_r;
         default: o_refused = 1'b0;
       endcase
     end
   end
 
-  // Stage the commit change in the first access cycle
-  assign commit_value = {
-    i_reg_wdata[15:0], (i_reg_addr == ADDR_PPS_PERIOD_HI) ? period_shadow_r : offset_shadow_r
-  };
-
-  assign commit_first = i_reg_sel && is_commit && !commit_second_r;
-  assign stage_delta = (i_reg_addr == ADDR_PPS_PERIOD_HI) ? $signed(
-      {2'b00, commit_value}
-  ) - $signed(
-      {2'b00, pps_period_r}
-  ) : DELTA_W'($signed(
-      commit_value
-  ));
-
-  // Form the period and offset sums of the completing cycle ahead of it
-  // Only an edge can change the offset at the end of the first access cycle, so the sums take the
-  // offset that follows it. This keeps the refusal, which leaves through o_pslverr, one compare deep.
-  assign stage_change = DELTA_W'($signed(commit_value));
-  assign offset_next = pps_fire ? '0 : offset_wide;
-  assign span_next = pps_fire ? period_wide : fire_span;
-  assign stage_follow = (i_reg_addr == ADDR_PPS_PERIOD_HI) ? $signed(
-      {2'b00, commit_value}
-  ) + offset_next : span_next;
-  assign stage_follow_deferred = (i_reg_addr == ADDR_PPS_PERIOD_HI) ?
-      stage_follow : span_next + stage_change;
-  assign stage_offset_after = offset_next + stage_change;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      commit_second_r <= 1'b0;
-      commit_period_r <= 1'b0;
-      commit_delta_r <= '0;
-      commit_period_value_r <= '0;
-      commit_follow_r <= '0;
-      commit_follow_deferred_r <= '0;
-      commit_offset_after_r <= '0;
-    end else begin
-      commit_second_r <= commit_first;
-      if (commit_first) begin
-        commit_period_r <= i_reg_addr == ADDR_PPS_PERIOD_HI;
-        commit_period_value_r <= commit_value;
-        commit_delta_r <= stage_delta;
-        commit_follow_r <= stage_follow;
-        commit_follow_deferred_r <= stage_follow_deferred;
-        commit_offset_after_r <= stage_offset_after;
-      end
-    end
-  end
-
-  // Judge the commit against the guard in the completing cycle
+  // Stage the change and its sums in the first access cycle
+  // An edge in this cycle clears the offset, so the sums take the offset that follows it.
+  assign commit_value = {i_reg_wdata[15:0], is_period ? period_shadow_r : offset_shadow_r};
+  assign value_wide = is_period ? $signed({2'b00, commit_value}) : DELTA_W'($signed(commit_value));
   assign period_wide = $signed({2'b00, pps_period_r});
   assign offset_wide = DELTA_W'(pps_offset_r);
-  // Judge against the margin of T over the horizon, registered in the first access cycle. Only an
-  // edge can move T at the end of that cycle, so both cases are covered.
-  assign candidate_target = pps_target_r + TARGET_W'(commit_delta_r);
-  assign margin_after = pps_margin_r + MARGIN_W'(commit_delta_r);
-  assign commit_immediate = pps_en_r && pps_margin_r > 0 && margin_after > 0;
+  assign offset_next = pps_fire ? '0 : offset_wide;
+  assign span_next = pps_fire ? period_wide : fire_span;
+  assign stage_delta = value_wide - (is_period ? period_wide : '0);
+  assign stage_bare = value_wide + (is_period ? '0 : period_wide);
+  assign stage_span = value_wide + (is_period ? offset_next : span_next);
 
-  // Keep the moved edge clear of a pulse left over from before a re-enable
-  assign commit_in_pulse = pps_out_r && margin_after < $signed(
-      {2'b00, cycle_t'(pps_count_r) + cycle_t'(2), 16'h0000}
+  // Judge the commit in the second access cycle for the completing one
+  // Only an edge in this cycle changes the state before the completing cycle. It moves the target
+  // by the span, clears the offset and starts a pulse, so each sum below has an edge form.
+  assign target_wide = $signed({2'b00, pps_target_r});
+  assign horizon_end = $signed({2'b00, horizon_next, 16'h0000});
+  assign margin_next = target_wide - horizon_end;
+  assign reach_hold = target_wide + MARGIN_W'(commit_delta_r) - horizon_end;
+  assign reach_fire = target_wide + MARGIN_W'(commit_span_r) - horizon_end;
+  assign reach = pps_fire ? reach_fire : reach_hold;
+  assign judge_apply = pps_en_r && (pps_fire || margin_next > 0) && reach > 0;
+
+  assign interval_sum = pps_interval_r + commit_delta_r;
+  assign offset_sum = offset_wide + commit_delta_r;
+  assign follow = pps_fire ? commit_bare_r : commit_span_r;
+  assign interval_after = pps_fire ? commit_span_r : interval_sum;
+  assign offset_after = pps_fire ? commit_delta_r : offset_sum;
+
+  // Keep the moved edge clear of a pulse that is still high in the completing cycle
+  assign pulse_at_end = pps_fire || (pps_out_r && pps_count_r != '0);
+  assign pulse_floor = pps_fire ? {1'b0, pps_width_r} + 1'b1 : {1'b0, pps_count_r} + 1'b1;
+  assign reach_in_pulse = pulse_at_end && reach < $signed(
+      {{(MARGIN_W - 49) {1'b0}}, pulse_floor, 16'h0000}
   );
-  assign interval_after = pps_interval_r + commit_delta_r;
-  assign follow_immediate = commit_follow_r;
-  assign offset_after = commit_offset_after_r;
-  assign follow_deferred = commit_follow_deferred_r;
 
   always_comb begin
-    if (commit_immediate) begin
-      commit_refused = interval_after < width_guard || follow_immediate < width_guard ||
-          commit_in_pulse;
+    if (judge_apply) begin
+      judge_refused = interval_after < width_guard || (commit_period_r && follow < width_guard) ||
+          reach_in_pulse;
     end else begin
-      commit_refused = follow_deferred < width_guard;
+      judge_refused = follow < width_guard;
       if (!commit_period_r) begin
-        commit_refused = commit_refused || !pps_en_r ||
-            offset_after > DELTA_W'(48'sh7FFF_FFFF_FFFF) ||
-            offset_after < -DELTA_W'(49'sh0_8000_0000_0000);
+        judge_refused = judge_refused || !pps_en_r || offset_after > OFFSET_MAX ||
+            offset_after < OFFSET_MIN;
       end
     end
 
     // The pending offset is spent at the next edge, so the period alone must also clear the floor
-    if (commit_period_r && $signed({2'b00, commit_period_value_r}) < width_guard) begin
-      commit_refused = 1'b1;
+    if (commit_period_r && commit_bare_r < width_guard) begin
+      judge_refused = 1'b1;
     end
   end
 
-  assign commit_deferred_done = i_write && is_commit && !commit_immediate;
-  assign commit_immediate_done = i_write && is_commit && commit_immediate;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_second_r <= 1'b0;
+      commit_third_r <= 1'b0;
+      commit_period_r <= 1'b0;
+      commit_delta_r <= '0;
+      commit_bare_r <= '0;
+      commit_span_r <= '0;
+      commit_apply_r <= 1'b0;
+      commit_refused_r <= 1'b0;
+    end else begin
+      commit_second_r <= commit_first;
+      commit_third_r  <= commit_second_r;
+      if (commit_first) begin
+        commit_period_r <= is_period;
+        commit_delta_r  <= stage_delta;
+        commit_bare_r   <= stage_bare;
+        commit_span_r   <= stage_span;
+      end
+      if (commit_second_r) begin
+        commit_span_r    <= follow;
+        commit_apply_r   <= judge_apply;
+        commit_refused_r <= judge_refused;
+      end
+    end
+  end
+
+  // Apply the commit in the completing cycle
+  // Take it from the stage flags and not from the write strobe, so the late strobe never selects an
+  // adder operand. The port holds the commit in that cycle, which the proofs check.
+  assign commit_apply_done = commit_third_r && !commit_refused_r && commit_apply_r;
+  assign commit_defer_done = commit_third_r && !commit_refused_r && !commit_apply_r;
 
   // Fire one cycle ahead so the pulse starts on the edge cycle
   assign pps_fire = pps_en_r && pps_edge_valid_r && i_cycle == pps_edge_pre_r;
@@ -219,8 +231,8 @@ module mrl_time_pps
   assign fire_span = period_wide + offset_wide;
   assign horizon_next = i_cycle + 1'b1 + cycle_t'(pps_guard_r);
   assign fire_target = pps_target_r + TARGET_W'(fire_span);
-  assign fire_target_deferred = pps_target_r + TARGET_W'(follow_deferred);
-  assign target_write = pps_fire || commit_immediate_done ||
+  assign fire_target_deferred = pps_target_r + TARGET_W'(commit_span_r);
+  assign target_write = pps_fire || commit_apply_done ||
       (i_write && i_reg_addr == ADDR_PPS_CONTROL && i_reg_wdata[0] && !pps_en_r);
 
   // Schedule the PPS
@@ -236,30 +248,32 @@ module mrl_time_pps
       offset_shadow_r <= '0;
       pps_target_r <= '0;
       pps_interval_r <= '0;
-      pps_horizon_r <= '0;
-      pps_margin_r <= '0;
       pps_edge_pre_r <= '0;
       pps_edge_valid_r <= 1'b0;
+      enable_blocked_r <= 1'b1;
     end else begin
-      pps_horizon_r <= horizon_next;
-      pps_margin_r <= $signed(
-          {2'b00, pps_fire ? fire_target : pps_target_r}
-      ) - $signed(
-          {2'b00, horizon_next, 16'h0000}
-      );
       pps_edge_pre_r <= pps_target_r[TARGET_W-1:PPS_FRAC_W] -
           cycle_t'(pps_target_r[PPS_FRAC_W-1:0] == '0);
       pps_edge_valid_r <= !target_write;
+      enable_blocked_r <= enable_blocked_next;
 
       if (pps_fire) begin
-        pps_target_r   <= commit_deferred_done ? fire_target_deferred : fire_target;
-        pps_interval_r <= commit_deferred_done ? follow_deferred : fire_span;
+        pps_target_r   <= commit_defer_done ? fire_target_deferred : fire_target;
+        pps_interval_r <= commit_defer_done ? commit_span_r : fire_span;
         pps_offset_r   <= '0;
       end
 
-      if (commit_immediate_done) begin
-        pps_target_r   <= candidate_target;
-        pps_interval_r <= interval_after;
+      if (commit_apply_done) begin
+        pps_target_r   <= pps_target_r + TARGET_W'(commit_delta_r);
+        pps_interval_r <= interval_sum;
+      end
+
+      if ((commit_apply_done || commit_defer_done) && commit_period_r) begin
+        pps_period_r <= commit_bare_r[SPAN_W-1:0];
+      end
+
+      if (commit_defer_done && !commit_period_r && !pps_fire) begin
+        pps_offset_r <= SPAN_W'(offset_sum);
       end
 
       if (i_write) begin
@@ -280,12 +294,6 @@ module mrl_time_pps
           ADDR_PPS_START_HI:  pps_start_r[63:32] <= i_reg_wdata;
           ADDR_PPS_PERIOD_LO: period_shadow_r <= i_reg_wdata;
           ADDR_PPS_OFFSET_LO: offset_shadow_r <= i_reg_wdata;
-          ADDR_PPS_PERIOD_HI: pps_period_r <= commit_period_value_r;
-          ADDR_PPS_OFFSET_HI: begin
-            if (!commit_immediate && !pps_fire) begin
-              pps_offset_r <= SPAN_W'(offset_after);
-            end
-          end
           default:            ;
         endcase
       end
@@ -359,26 +367,134 @@ module mrl_time_pps
     endcase
   end
 
+`ifndef SYNTHESIS
+  // Rules of the completing cycle, for the proofs and the simulation assertions
+  cycle_t                     rule_horizon;
+  logic signed [ DELTA_W-1:0] rule_delta;
+  logic signed [ DELTA_W-1:0] rule_bare;
+  logic signed [ DELTA_W-1:0] rule_follow;
+  logic signed [ DELTA_W-1:0] rule_interval;
+  logic signed [ DELTA_W-1:0] rule_offset;
+  logic signed [MARGIN_W-1:0] rule_margin;
+  logic signed [MARGIN_W-1:0] rule_reach;
+  logic        [        32:0] rule_pulse_floor;
+  logic                       rule_apply;
+  logic                       rule_in_pulse;
+  logic                       rule_refused;
+  logic                       rule_blocked;
+
+  assign rule_horizon = i_cycle + cycle_t'(pps_guard_r);
+  assign rule_delta = is_period ? value_wide - period_wide : value_wide;
+  assign rule_bare = is_period ? value_wide : period_wide + value_wide;
+  assign rule_follow = fire_span + rule_delta;
+  assign rule_interval = pps_interval_r + rule_delta;
+  assign rule_offset = offset_wide + rule_delta;
+  assign rule_margin = target_wide - $signed({2'b00, rule_horizon, 16'h0000});
+  assign rule_reach = rule_margin + MARGIN_W'(rule_delta);
+  assign rule_apply = pps_en_r && rule_margin > 0 && rule_reach > 0;
+  assign rule_pulse_floor = {1'b0, pps_count_r} + 33'd2;
+  assign rule_in_pulse = pps_out_r && rule_reach < $signed(
+      {{(MARGIN_W - 49) {1'b0}}, rule_pulse_floor, 16'h0000}
+  );
+  assign rule_refused = rule_refusal(rule_apply);
+  assign rule_blocked = pps_start_r <= rule_horizon || period_wide < width_guard ||
+      (pps_out_r && pps_start_r <= rule_horizon + cycle_t'(pps_count_r) + 1'b1);
+
+  function automatic logic rule_refusal(input logic apply);
+    logic refused;
+    if (apply) begin
+      refused = rule_interval < width_guard || (is_period && rule_follow < width_guard) ||
+          rule_in_pulse;
+    end else begin
+      refused = rule_follow < width_guard;
+      if (!is_period) begin
+        refused = refused || !pps_en_r || rule_offset > OFFSET_MAX || rule_offset < OFFSET_MIN;
+      end
+    end
+    return refused || (is_period && value_wide < width_guard);
+  endfunction
+`endif
+
 `ifdef FORMAL
   logic formal_past_valid = 1'b0;
+  logic formal_past_rst_n = 1'b0;
+  logic formal_fire_before = 1'b0;
+  logic formal_check;
+  logic formal_apply;
   logic [CYCLE_W-1:0] formal_edge_cycle;
 
   always @(posedge i_clk) begin
-    formal_past_valid <= 1'b1;
+    formal_past_valid  <= 1'b1;
+    formal_past_rst_n  <= i_rst_n;
+    formal_fire_before <= pps_fire;
   end
 
+  assign formal_check = formal_past_valid && formal_past_rst_n && i_rst_n;
   assign formal_edge_cycle = pps_target_r[TARGET_W-1:PPS_FRAC_W] +
       cycle_t'(pps_target_r[PPS_FRAC_W-1:0] != '0);
+
+  // Leave out the margin of T alone after an edge in the second access cycle, as the judge does.
+  // The schedule job proves that this margin is positive, which gives the rule itself.
+  assign formal_apply = pps_en_r && (formal_fire_before || rule_margin > 0) && rule_reach > 0;
 
   // Keep the target far from wrapping
   always @(posedge i_clk) begin
     assume (pps_target_r[TARGET_W-1:TARGET_W-3] == '0);
   end
 
+  // Hold the port through both wait states
+  always @(posedge i_clk) begin
+    if (formal_check) begin
+      assert (!(commit_second_r && commit_third_r));
+      assert (!(commit_second_r || commit_third_r) ||
+              (i_reg_sel && is_commit && commit_period_r == is_period));
+      assert (!commit_third_r || (i_write == !commit_refused_r));
+    end
+  end
+
+`ifdef FORMAL_DELTA
+  // Stage the change
+  always @(posedge i_clk) begin
+    if (formal_check) begin
+      assert (!(commit_second_r || commit_third_r) || commit_delta_r == rule_delta);
+    end
+  end
+`endif
+
+`ifdef FORMAL_SPAN
+  // Stage the sums
+  always @(posedge i_clk) begin
+    if (formal_check) begin
+      assert (!(commit_second_r || commit_third_r) || commit_bare_r == rule_bare);
+      assert (!(commit_second_r || commit_third_r) || commit_span_r == fire_span + rule_delta);
+    end
+  end
+`endif
+
+`ifdef FORMAL_ENABLE
+  // Judge an enable a cycle ahead
+  always @(posedge i_clk) begin
+    if (formal_check) begin
+      assert (!i_reg_sel || pps_en_r || enable_blocked_r == rule_blocked);
+    end
+  end
+`endif
+
+`ifdef FORMAL_DECISION
+  // Judge the commit in the second access cycle
+  always @(posedge i_clk) begin
+    if (formal_check) begin
+      assert (pps_guard_r >= PPS_GUARD_MIN && pps_width_r != '0);
+      assert (!commit_third_r || commit_apply_r == formal_apply);
+      assert (!commit_third_r || commit_refused_r == rule_refusal(formal_apply));
+    end
+  end
+`endif
+
+`ifdef FORMAL_SCHEDULE
   // Prove that the schedule never loses or crowds an edge
   always @(posedge i_clk) begin
-    if (formal_past_valid && $past(i_rst_n) && i_rst_n) begin
-      assert (pps_guard_r >= PPS_GUARD_MIN && pps_width_r != '0);
+    if (formal_check) begin
       assert (!pps_en_r || pps_interval_r >= width_guard);
       assert (!pps_en_r || fire_span >= width_guard);
       assert (!pps_en_r || period_wide >= width_guard);
@@ -386,33 +502,24 @@ module mrl_time_pps
       assert (!pps_en_r || formal_edge_cycle > i_cycle);
       assert (!pps_edge_valid_r || pps_edge_pre_r == formal_edge_cycle - 1'b1);
       assert (!pps_en_r || pps_edge_valid_r || formal_edge_cycle > i_cycle + 1'b1);
-      assert (pps_horizon_r == i_cycle + cycle_t'(pps_guard_r) || !pps_en_r);
-      assert (!commit_second_r || !pps_en_r || pps_margin_r == $signed(
-          {2'b00, pps_target_r}
-      ) - $signed(
-          {2'b00, pps_horizon_r, 16'h0000}
-      ));
-      assert (!(pps_fire && commit_immediate_done));
+      assert (!commit_third_r || !formal_fire_before || !pps_en_r || rule_margin > 0);
+      assert (!commit_third_r || commit_apply_r == rule_apply);
+      assert (!commit_third_r || commit_refused_r == rule_refused);
+      assert (!(pps_fire && commit_apply_done));
       assert (!pps_en_r || !pps_out_r || formal_edge_cycle > i_cycle + cycle_t'(pps_count_r) + 1'b1);
       assert (!pps_fire || !pps_out_r);
-      assert (!commit_second_r || commit_follow_r == (commit_period_r ? $signed(
-          {2'b00, commit_period_value_r}
-      ) + offset_wide : period_wide + offset_wide));
-      assert (!commit_second_r || commit_period_r ||
-              commit_offset_after_r == offset_wide + commit_delta_r);
-      assert (!commit_second_r || commit_follow_deferred_r == (commit_period_r ?
-          commit_follow_r : period_wide + commit_offset_after_r));
     end
   end
+`endif
 
   // Reach an applied commit, a deferred commit and a scheduled edge
   always @(posedge i_clk) begin
     if (formal_past_valid && i_rst_n) begin
-      cover (commit_immediate_done);
-      cover (commit_deferred_done && pps_en_r);
+      cover (commit_apply_done);
+      cover (commit_defer_done && pps_en_r);
       cover (pps_en_r && pps_edge_valid_r);
-      cover (commit_deferred_done && pps_en_r && pps_margin_r == '0);
-      cover (commit_immediate_done && pps_margin_r == MARGIN_W'(1));
+      cover (commit_defer_done && pps_en_r && rule_margin == '0);
+      cover (commit_apply_done && rule_margin == MARGIN_W'(1));
     end
   end
 
@@ -450,7 +557,7 @@ module mrl_time_pps
   assert property (p_pps_fire_not_late);
 
   property p_pps_no_commit_clash;
-    @(posedge i_clk) disable iff (!i_rst_n) !(pps_fire && commit_immediate_done);
+    @(posedge i_clk) disable iff (!i_rst_n) !(pps_fire && commit_apply_done);
   endproperty
   assert property (p_pps_no_commit_clash);
 
@@ -470,21 +577,37 @@ module mrl_time_pps
   endproperty
   assert property (p_pps_pulse_width);
 
+  // Commit staging and decision
   property p_commit_sums_staged;
     @(posedge i_clk) disable iff (!i_rst_n)
-      commit_second_r |-> commit_follow_r == (commit_period_r ? $signed(
-        {2'b00, commit_period_value_r}
-    ) + offset_wide : period_wide + offset_wide) &&
-        (commit_period_r || commit_offset_after_r == offset_wide + commit_delta_r) &&
-        commit_follow_deferred_r ==
-        (commit_period_r ? commit_follow_r : period_wide + commit_offset_after_r);
+      commit_second_r || commit_third_r |-> commit_delta_r == rule_delta &&
+        commit_bare_r == rule_bare && commit_span_r == fire_span + rule_delta;
   endproperty
   assert property (p_commit_sums_staged);
 
-  property p_commit_one_wait;
-    @(posedge i_clk) disable iff (!i_rst_n) i_reg_sel && o_hold |=> i_reg_sel && !o_hold;
+  property p_commit_decision;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      commit_third_r |-> commit_apply_r == rule_apply && commit_refused_r == rule_refused;
   endproperty
-  assert property (p_commit_one_wait);
+  assert property (p_commit_decision);
+
+  property p_commit_two_waits;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      commit_first |=> i_reg_sel && o_hold ##1 i_reg_sel && !o_hold;
+  endproperty
+  assert property (p_commit_two_waits);
+
+  property p_commit_with_write;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      commit_third_r |-> i_reg_sel && is_commit && i_write == !commit_refused_r;
+  endproperty
+  assert property (p_commit_with_write);
+
+  property p_enable_judged;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_reg_sel && !pps_en_r |-> enable_blocked_r == rule_blocked;
+  endproperty
+  assert property (p_enable_judged);
 `endif
 `endif
 
