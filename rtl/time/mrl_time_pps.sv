@@ -53,8 +53,9 @@ module mrl_time_pps
   logic                         commit_second_r;
   logic                         commit_third_r;
   logic                         commit_period_r;
+  logic                         commit_floor_r;
   logic signed [   DELTA_W-1:0] commit_delta_r;
-  logic signed [   DELTA_W-1:0] commit_bare_r;
+  logic        [  TARGET_W-1:0] commit_target_r;
   logic signed [   DELTA_W-1:0] commit_span_r;
   logic                         commit_apply_r;
   logic                         commit_refused_r;
@@ -71,27 +72,23 @@ module mrl_time_pps
   logic signed [   DELTA_W-1:0] value_wide;
   logic signed [   DELTA_W-1:0] period_wide;
   logic signed [   DELTA_W-1:0] offset_wide;
-  logic signed [   DELTA_W-1:0] offset_next;
-  logic signed [   DELTA_W-1:0] span_next;
   logic signed [   DELTA_W-1:0] stage_delta;
-  logic signed [   DELTA_W-1:0] stage_bare;
-  logic signed [   DELTA_W-1:0] stage_span;
   logic        [          32:0] width_guard_sum;
   logic signed [   DELTA_W-1:0] width_guard;
   cycle_t                       pulse_guard_next;
   logic                         enable_blocked_next;
   logic                         enable_refused;
   logic signed [  MARGIN_W-1:0] target_wide;
+  logic        [  TARGET_W-1:0] target_end;
+  logic signed [  MARGIN_W-1:0] target_end_wide;
   logic signed [  MARGIN_W-1:0] horizon_end;
-  logic signed [  MARGIN_W-1:0] margin_next;
-  logic signed [  MARGIN_W-1:0] reach_hold;
-  logic signed [  MARGIN_W-1:0] reach_fire;
   logic signed [  MARGIN_W-1:0] reach;
+  logic signed [   DELTA_W-1:0] span_end;
+  logic signed [   DELTA_W-1:0] interval_end;
+  logic signed [   DELTA_W-1:0] offset_end;
   logic        [          32:0] pulse_floor;
   logic                         pulse_at_end;
   logic                         reach_in_pulse;
-  logic signed [   DELTA_W-1:0] interval_sum;
-  logic signed [   DELTA_W-1:0] offset_sum;
   logic signed [   DELTA_W-1:0] follow;
   logic signed [   DELTA_W-1:0] interval_after;
   logic signed [   DELTA_W-1:0] offset_after;
@@ -136,34 +133,30 @@ module mrl_time_pps
     end
   end
 
-  // Stage the change and its sums in the first access cycle
-  // An edge in this cycle clears the offset, so the sums take the offset that follows it.
+  // Stage the change, the floor test of a new period and the target after an edge
   assign commit_value = {i_reg_wdata[15:0], is_period ? period_shadow_r : offset_shadow_r};
   assign value_wide = is_period ? $signed({2'b00, commit_value}) : DELTA_W'($signed(commit_value));
   assign period_wide = $signed({2'b00, pps_period_r});
   assign offset_wide = DELTA_W'(pps_offset_r);
-  assign offset_next = pps_fire ? '0 : offset_wide;
-  assign span_next = pps_fire ? period_wide : fire_span;
   assign stage_delta = value_wide - (is_period ? period_wide : '0);
-  assign stage_bare = value_wide + (is_period ? '0 : period_wide);
-  assign stage_span = value_wide + (is_period ? offset_next : span_next);
 
-  // Judge the commit in the second access cycle for the completing one
-  // Only an edge in this cycle changes the state before the completing cycle. It moves the target
-  // by the span, clears the offset and starts a pulse, so each sum below has an edge form.
+  // Judge the commit in the second access cycle on the state of the completing one
+  // Only an edge in this cycle changes that state. It moves the target by the span, which was
+  // added in the first access cycle, spends the offset and starts a pulse.
+  assign target_end = pps_fire ? commit_target_r : pps_target_r;
+  assign span_end = pps_fire ? period_wide : fire_span;
+  assign interval_end = pps_fire ? fire_span : pps_interval_r;
+  assign offset_end = pps_fire ? '0 : offset_wide;
+
   assign target_wide = $signed({2'b00, pps_target_r});
+  assign target_end_wide = $signed({2'b00, target_end});
   assign horizon_end = $signed({2'b00, horizon_next, 16'h0000});
-  assign margin_next = target_wide - horizon_end;
-  assign reach_hold = target_wide + MARGIN_W'(commit_delta_r) - horizon_end;
-  assign reach_fire = target_wide + MARGIN_W'(commit_span_r) - horizon_end;
-  assign reach = pps_fire ? reach_fire : reach_hold;
-  assign judge_apply = pps_en_r && (pps_fire || margin_next > 0) && reach > 0;
+  assign reach = target_end_wide + MARGIN_W'(commit_delta_r) - horizon_end;
+  assign judge_apply = pps_en_r && target_end_wide > horizon_end && reach > 0;
 
-  assign interval_sum = pps_interval_r + commit_delta_r;
-  assign offset_sum = offset_wide + commit_delta_r;
-  assign follow = pps_fire ? commit_bare_r : commit_span_r;
-  assign interval_after = pps_fire ? commit_span_r : interval_sum;
-  assign offset_after = pps_fire ? commit_delta_r : offset_sum;
+  assign follow = span_end + commit_delta_r;
+  assign interval_after = interval_end + commit_delta_r;
+  assign offset_after = offset_end + commit_delta_r;
 
   // Keep the moved edge clear of a pulse that is still high in the completing cycle
   assign pulse_at_end = pps_fire || (pps_out_r && pps_count_r != '0);
@@ -185,9 +178,7 @@ module mrl_time_pps
     end
 
     // The pending offset is spent at the next edge, so the period alone must also clear the floor
-    if (commit_period_r && commit_bare_r < width_guard) begin
-      judge_refused = 1'b1;
-    end
+    judge_refused = judge_refused || commit_floor_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -195,8 +186,9 @@ module mrl_time_pps
       commit_second_r <= 1'b0;
       commit_third_r <= 1'b0;
       commit_period_r <= 1'b0;
+      commit_floor_r <= 1'b0;
       commit_delta_r <= '0;
-      commit_bare_r <= '0;
+      commit_target_r <= '0;
       commit_span_r <= '0;
       commit_apply_r <= 1'b0;
       commit_refused_r <= 1'b0;
@@ -205,9 +197,9 @@ module mrl_time_pps
       commit_third_r  <= commit_second_r;
       if (commit_first) begin
         commit_period_r <= is_period;
+        commit_floor_r  <= is_period && value_wide < width_guard;
         commit_delta_r  <= stage_delta;
-        commit_bare_r   <= stage_bare;
-        commit_span_r   <= stage_span;
+        commit_target_r <= fire_target;
       end
       if (commit_second_r) begin
         commit_span_r    <= follow;
@@ -263,17 +255,18 @@ module mrl_time_pps
         pps_offset_r   <= '0;
       end
 
+      // An applied commit never meets an edge, so the sums of the judge hold the new values
       if (commit_apply_done) begin
         pps_target_r   <= pps_target_r + TARGET_W'(commit_delta_r);
-        pps_interval_r <= interval_sum;
+        pps_interval_r <= interval_after;
       end
 
       if ((commit_apply_done || commit_defer_done) && commit_period_r) begin
-        pps_period_r <= commit_bare_r[SPAN_W-1:0];
+        pps_period_r <= commit_value;
       end
 
       if (commit_defer_done && !commit_period_r && !pps_fire) begin
-        pps_offset_r <= SPAN_W'(offset_sum);
+        pps_offset_r <= SPAN_W'(offset_after);
       end
 
       if (i_write) begin
@@ -370,72 +363,66 @@ module mrl_time_pps
 `ifndef SYNTHESIS
   // Rules of the completing cycle, for the proofs and the simulation assertions
   cycle_t                     rule_horizon;
+  logic signed [MARGIN_W-1:0] rule_horizon_wide;
   logic signed [ DELTA_W-1:0] rule_delta;
-  logic signed [ DELTA_W-1:0] rule_bare;
   logic signed [ DELTA_W-1:0] rule_follow;
   logic signed [ DELTA_W-1:0] rule_interval;
   logic signed [ DELTA_W-1:0] rule_offset;
-  logic signed [MARGIN_W-1:0] rule_margin;
   logic signed [MARGIN_W-1:0] rule_reach;
   logic        [        32:0] rule_pulse_floor;
+  logic                       rule_floor;
   logic                       rule_apply;
   logic                       rule_in_pulse;
   logic                       rule_refused;
   logic                       rule_blocked;
 
   assign rule_horizon = i_cycle + cycle_t'(pps_guard_r);
+  assign rule_horizon_wide = $signed({2'b00, rule_horizon, 16'h0000});
   assign rule_delta = is_period ? value_wide - period_wide : value_wide;
-  assign rule_bare = is_period ? value_wide : period_wide + value_wide;
   assign rule_follow = fire_span + rule_delta;
   assign rule_interval = pps_interval_r + rule_delta;
   assign rule_offset = offset_wide + rule_delta;
-  assign rule_margin = target_wide - $signed({2'b00, rule_horizon, 16'h0000});
-  assign rule_reach = rule_margin + MARGIN_W'(rule_delta);
-  assign rule_apply = pps_en_r && rule_margin > 0 && rule_reach > 0;
+  assign rule_reach = target_wide + MARGIN_W'(rule_delta) - rule_horizon_wide;
+  assign rule_apply = pps_en_r && target_wide > rule_horizon_wide && rule_reach > 0;
   assign rule_pulse_floor = {1'b0, pps_count_r} + 33'd2;
   assign rule_in_pulse = pps_out_r && rule_reach < $signed(
       {{(MARGIN_W - 49) {1'b0}}, rule_pulse_floor, 16'h0000}
   );
-  assign rule_refused = rule_refusal(rule_apply);
+  assign rule_floor = is_period && value_wide < width_guard;
   assign rule_blocked = pps_start_r <= rule_horizon || period_wide < width_guard ||
       (pps_out_r && pps_start_r <= rule_horizon + cycle_t'(pps_count_r) + 1'b1);
 
-  function automatic logic rule_refusal(input logic apply);
-    logic refused;
-    if (apply) begin
-      refused = rule_interval < width_guard || (is_period && rule_follow < width_guard) ||
+  always_comb begin
+    if (rule_apply) begin
+      rule_refused = rule_interval < width_guard || (is_period && rule_follow < width_guard) ||
           rule_in_pulse;
     end else begin
-      refused = rule_follow < width_guard;
+      rule_refused = rule_follow < width_guard;
       if (!is_period) begin
-        refused = refused || !pps_en_r || rule_offset > OFFSET_MAX || rule_offset < OFFSET_MIN;
+        rule_refused = rule_refused || !pps_en_r || rule_offset > OFFSET_MAX ||
+            rule_offset < OFFSET_MIN;
       end
     end
-    return refused || (is_period && value_wide < width_guard);
-  endfunction
+    rule_refused = rule_refused || rule_floor;
+  end
 `endif
 
 `ifdef FORMAL
   logic formal_past_valid = 1'b0;
   logic formal_past_rst_n = 1'b0;
-  logic formal_fire_before = 1'b0;
   logic formal_check;
-  logic formal_apply;
+  logic signed [MARGIN_W-1:0] formal_margin;
   logic [CYCLE_W-1:0] formal_edge_cycle;
 
   always @(posedge i_clk) begin
-    formal_past_valid  <= 1'b1;
-    formal_past_rst_n  <= i_rst_n;
-    formal_fire_before <= pps_fire;
+    formal_past_valid <= 1'b1;
+    formal_past_rst_n <= i_rst_n;
   end
 
   assign formal_check = formal_past_valid && formal_past_rst_n && i_rst_n;
+  assign formal_margin = target_wide - rule_horizon_wide;
   assign formal_edge_cycle = pps_target_r[TARGET_W-1:PPS_FRAC_W] +
       cycle_t'(pps_target_r[PPS_FRAC_W-1:0] != '0);
-
-  // Leave out the margin of T alone after an edge in the second access cycle, as the judge does.
-  // The schedule job proves that this margin is positive, which gives the rule itself.
-  assign formal_apply = pps_en_r && (formal_fire_before || rule_margin > 0) && rule_reach > 0;
 
   // Keep the target far from wrapping
   always @(posedge i_clk) begin
@@ -452,21 +439,37 @@ module mrl_time_pps
     end
   end
 
+  // Prove a lemma, or take it from its own job
+`ifdef FORMAL_LEMMAS_PROVEN
+  `define MRL_LEMMA assume
+`else
+  `define MRL_LEMMA assert
+`endif
+
 `ifdef FORMAL_DELTA
-  // Stage the change
+  // Stage the change and the floor test
   always @(posedge i_clk) begin
     if (formal_check) begin
-      assert (!(commit_second_r || commit_third_r) || commit_delta_r == rule_delta);
+      `MRL_LEMMA(!(commit_second_r || commit_third_r) || commit_delta_r == rule_delta);
+      `MRL_LEMMA(!(commit_second_r || commit_third_r) || commit_floor_r == rule_floor);
+    end
+  end
+`endif
+
+`ifdef FORMAL_TARGET
+  // Stage the target after an edge
+  always @(posedge i_clk) begin
+    if (formal_check) begin
+      `MRL_LEMMA(!commit_second_r || !pps_fire || commit_target_r == fire_target);
     end
   end
 `endif
 
 `ifdef FORMAL_SPAN
-  // Stage the sums
+  // Register the span that follows the target
   always @(posedge i_clk) begin
     if (formal_check) begin
-      assert (!(commit_second_r || commit_third_r) || commit_bare_r == rule_bare);
-      assert (!(commit_second_r || commit_third_r) || commit_span_r == fire_span + rule_delta);
+      `MRL_LEMMA(!commit_third_r || commit_span_r == rule_follow);
     end
   end
 `endif
@@ -475,7 +478,7 @@ module mrl_time_pps
   // Judge an enable a cycle ahead
   always @(posedge i_clk) begin
     if (formal_check) begin
-      assert (!i_reg_sel || pps_en_r || enable_blocked_r == rule_blocked);
+      `MRL_LEMMA(!i_reg_sel || pps_en_r || enable_blocked_r == rule_blocked);
     end
   end
 `endif
@@ -484,9 +487,9 @@ module mrl_time_pps
   // Judge the commit in the second access cycle
   always @(posedge i_clk) begin
     if (formal_check) begin
-      assert (pps_guard_r >= PPS_GUARD_MIN && pps_width_r != '0);
-      assert (!commit_third_r || commit_apply_r == formal_apply);
-      assert (!commit_third_r || commit_refused_r == rule_refusal(formal_apply));
+      `MRL_LEMMA(pps_guard_r >= PPS_GUARD_MIN && pps_width_r != '0);
+      `MRL_LEMMA(!commit_third_r || commit_apply_r == rule_apply);
+      `MRL_LEMMA(!commit_third_r || commit_refused_r == rule_refused);
     end
   end
 `endif
@@ -502,15 +505,13 @@ module mrl_time_pps
       assert (!pps_en_r || formal_edge_cycle > i_cycle);
       assert (!pps_edge_valid_r || pps_edge_pre_r == formal_edge_cycle - 1'b1);
       assert (!pps_en_r || pps_edge_valid_r || formal_edge_cycle > i_cycle + 1'b1);
-      assert (!commit_third_r || !formal_fire_before || !pps_en_r || rule_margin > 0);
-      assert (!commit_third_r || commit_apply_r == rule_apply);
-      assert (!commit_third_r || commit_refused_r == rule_refused);
       assert (!(pps_fire && commit_apply_done));
       assert (!pps_en_r || !pps_out_r || formal_edge_cycle > i_cycle + cycle_t'(pps_count_r) + 1'b1);
       assert (!pps_fire || !pps_out_r);
     end
   end
 `endif
+  `undef MRL_LEMMA
 
   // Reach an applied commit, a deferred commit and a scheduled edge
   always @(posedge i_clk) begin
@@ -518,8 +519,8 @@ module mrl_time_pps
       cover (commit_apply_done);
       cover (commit_defer_done && pps_en_r);
       cover (pps_en_r && pps_edge_valid_r);
-      cover (commit_defer_done && pps_en_r && rule_margin == '0);
-      cover (commit_apply_done && rule_margin == MARGIN_W'(1));
+      cover (commit_defer_done && pps_en_r && formal_margin == '0);
+      cover (commit_apply_done && formal_margin == MARGIN_W'(1));
     end
   end
 
@@ -581,7 +582,8 @@ module mrl_time_pps
   property p_commit_sums_staged;
     @(posedge i_clk) disable iff (!i_rst_n)
       commit_second_r || commit_third_r |-> commit_delta_r == rule_delta &&
-        commit_bare_r == rule_bare && commit_span_r == fire_span + rule_delta;
+        commit_floor_r == rule_floor && (!commit_second_r || !pps_fire ||
+        commit_target_r == fire_target) && (!commit_third_r || commit_span_r == rule_follow);
   endproperty
   assert property (p_commit_sums_staged);
 
