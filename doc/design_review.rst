@@ -197,8 +197,9 @@ fixed at its cause unless the last column says it is open.
      - formal job ``pps_schedule``
    * - A commit that started in the cycle before an edge read the old target.
      - medium
-     - The margin is taken from the next target.
-     - ``top.pps``
+     - The commit is judged on the state of its completing cycle. When the comparator fires in the
+       second access cycle, the target staged in the first access cycle is used.
+     - ``top.pps``, formal jobs ``pps_stage_target`` and ``pps_commit_decision``
    * - A firmware command and a handover start for the same channel in one cycle lost the handover
        start.
      - medium
@@ -255,6 +256,16 @@ fixed at its cause unless the last column says it is open.
        and an assertion checks them in the completing cycle. The path now has 1.092 ns of slack,
        still under the 10% margin.
      - formal job ``pps_schedule``, ``top.pps``, the register read path run in Synthesis and timing
+   * - The full synthesis missed 81.84 MHz by 0.266 ns at ``o_pslverr``. In
+       ``make synth-unit UNIT=mrl_time`` on the same sources the failing path ran from the horizon
+       register through the pulse end sum of the enable refusal to ``o_reg_error`` (−0.505 ns after
+       buffering), and the commit refusal was still decided in its completing cycle.
+     - high
+     - A commit takes two wait states. Its decision is taken in the second access cycle and
+       registered, and the enable refusal is judged one cycle ahead and registered, so both leave
+       flops.
+     - ``make synth``, ``make synth-unit UNIT=mrl_time``, ``top.reg_pps_commit_wait``, ``top.pps``,
+       formal jobs ``pps_commit_decision``, ``pps_enable_check`` and ``pps_schedule``
    * - Sub-bins double the cells of the cold search at 1 ms and 1 kHz steps.
      - medium
      - None needed so far. The measured cold search takes 35.59 ms. With every PRN detected and the

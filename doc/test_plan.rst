@@ -310,7 +310,7 @@ Tests
        (second cycle). ``o_pslverr`` only with ``o_pready`` is checked in every cycle of every test
      - APB
    * - reg_pps_commit_wait
-     - ``o_pready`` in the second access cycle (one wait state) for writes of ``PPS_PERIOD_HI`` and
+     - ``o_pready`` in the third access cycle (two wait states) for writes of ``PPS_PERIOD_HI`` and
        ``PPS_OFFSET_HI``, accepted and refused, with PPS disabled and enabled
      - APB, PPS
 

@@ -73,32 +73,42 @@ disabled then. The next target is added in the firing cycle. A deferred commit t
 the same cycle is folded into that addition, which makes the rule of the specification exact
 without a second adder.
 
-A period or offset commit takes one wait state. The first access cycle registers the change ``D``
-and, in the same cycle, the margin ``M = T - (w + G) * 2^16`` that ``T`` will have over the horizon in
-the completing cycle ``w``. Only an edge can move ``T`` at the end of the first access cycle, so the
-margin is formed from the next target when the comparator fires and from ``T`` otherwise. The
-completing cycle then needs one addition and two sign tests (``M > 0`` and ``M + D > 0``), which is
-what keeps the guard check inside one cycle. A candidate that would fall below zero fails the second
-test, so a large negative change is deferred rather than applied.
+A period or offset commit takes two wait states, and its outcome is registered before the
+completing cycle ``w``, so ``o_pready`` and ``o_pslverr`` of a commit come from flops.
 
-The first access cycle also registers the sums that the refusal compares with
-``(PPS_WIDTH + G) * 2^16``: ``P + O`` or ``P' + O`` for the next interval, ``P + O + D`` for a
-deferred offset, and ``O + D`` for the range check. They are formed with the offset that follows the
-first access cycle, which differs from the current one only when an edge clears it. The refusal,
-which leaves through ``o_pslverr``, is then one compare deep in the completing cycle. An assertion
-checks that the registered sums equal those of the completing cycle.
+The first access cycle registers the change ``D``, the test of a new period against
+``(PPS_WIDTH + G) * 2^16``, and the target ``T + P + O`` that an edge in the next cycle would set.
 
-An immediate commit and an edge can never meet. An immediate commit needs ``T > (w + G) * 2^16``
-with G of at least 16, and the comparator fires only when ``T`` is at most one cycle away. An
-assertion checks this, and another checks that the interval ``I`` never falls below
+The second access cycle judges the commit on the state of cycle ``w`` and registers the decision.
+Only an edge in that cycle can change the state before ``w``. It moves ``T`` to the target staged in
+the first access cycle, sets ``I`` to ``P + O``, spends the offset and starts a pulse. Multiplexers
+on the comparator match therefore form ``T``, ``I``, ``O``, the span ``P + O`` and the pulse count
+of cycle ``w``, and the rule of the specification is applied to them: the commit applies when
+``T > H`` and ``T + D > H``, with the horizon ``H = (w + G) * 2^16`` formed from the cycle counter
+plus one. Each margin test is one three-input addition after a multiplexer. A candidate that would
+fall below zero fails the margin test, so a large negative change is deferred rather than applied.
+The span ``P + O + D`` of cycle ``w`` is registered with the decision.
+
+Cycle ``w`` applies the registered decision. An applied commit adds ``D`` to ``T`` and ``I``, and a
+deferred offset commit adds ``D`` to ``O``. A deferred commit that meets an edge in cycle ``w`` is
+folded into the next target through the registered span. The decision is taken from the stage flags
+rather than from the write strobe of the port, so the late strobe never selects an adder operand. The
+port holds the commit in that cycle, and the write is accepted exactly when the registered refusal
+is low.
+
+An applied commit and an edge can never meet. An applied commit needs ``T > (w + G) * 2^16`` with G
+of at least 16, and the comparator fires only when ``T`` is at most one cycle away. An assertion
+checks this, and another checks that the interval ``I`` never falls below
 ``(PPS_WIDTH + G) * 2^16``.
 
-A pulse keeps running after ``ENABLE`` is written 0. To keep a new edge from merging into it, an
-enable while ``o_pps`` is still high is refused unless ``PPS_START`` is greater than the horizon
-plus the remaining count plus one, and an immediate commit in that state is refused if ``M + D`` is
-less than the remaining count plus two cycles. The margin was formed one cycle earlier, hence the
-extra cycle. A simulation assertion checks that the comparator never fires while the pulse
-register is high.
+A write never completes in the cycle after another one, because every APB access has a setup cycle.
+The enable refusal is therefore judged one cycle ahead from the start, the period, the counter and
+the pulse of the next cycle, and registered, so it leaves a flop as well. A pulse keeps running
+after ``ENABLE`` is written 0. To keep a new edge from merging into it, an enable while ``o_pps`` is
+still high is refused unless ``PPS_START`` is greater than the horizon plus the remaining count plus
+one, and an applied commit is refused while a pulse is high in cycle ``w`` if its margin is less
+than the remaining count plus two cycles. A simulation assertion checks that the comparator never
+fires while the pulse register is high.
 
 Event detector
 --------------
@@ -126,25 +136,65 @@ is listed there with a suggested cut.
 Proof
 -----
 
-``formal/time/pps_schedule.sby`` proves by k-induction with SymbiYosys (depth 8, bitwuzla, so the
-result holds for every reachable state) that while PPS is enabled the scheduled target stays ahead
-of the cycle counter, the edge comparator never misses its cycle, the interval, the period and the
-period plus the pending offset stay at or above ``(PPS_WIDTH + G) * 2^16``, the margin used by a
-commit equals ``T`` minus the horizon, and an applied commit never meets an edge. It also proves
-that every reported edge rises on ``o_pps``: while a pulse is high, the next edge lies after the
-last cycle of that pulse, so the comparator never fires while the pulse register is high. The job
-reads all five files of the unit with ``mrl_time`` as top. The properties sit in ``mrl_time_pps``,
-the register port is driven by assumptions in ``mrl_time`` as ``mrl_csr`` drives it (a setup cycle
-after every completed access, inputs held during the wait state), and ``mrl_time_base`` and
-``mrl_time_pps`` assume that the cycle counter and the target stay below 2^60 cycles, which is more
-than 400 years at 81.84 MHz. The proof takes about 5 minutes. With yices it had not finished after
-20 minutes.
+The PPS proofs are split into lemmas about the registers of a commit and a proof of the schedule.
+Each is a SymbiYosys job under ``formal/time`` that proves its properties by k-induction with
+bitwuzla, so the result holds for every reachable state. Every job reads all five files of the unit
+with ``mrl_time`` as top, and defines choose the properties it proves. The register port is driven
+by assumptions in ``mrl_time`` as ``mrl_csr`` drives it (a setup cycle after every completed access,
+inputs held during wait states), and ``mrl_time_base`` and ``mrl_time_pps`` assume that the cycle
+counter and the target stay below 2^60 cycles, which is more than 400 years at 81.84 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Job
+     - Depth
+     - Proves
+   * - ``pps_stage_delta``
+     - 3
+     - the staged change equals ``P' - P`` or ``O'`` of the held write, and the staged floor test
+       equals that of ``P'``, in the second and completing cycles
+   * - ``pps_stage_target``
+     - 3
+     - the staged target equals ``T + P + O`` whenever the comparator fires in the second access
+       cycle
+   * - ``pps_stage_span``
+     - 3
+     - the registered span equals ``P + O + D`` in the completing cycle
+   * - ``pps_enable_check``
+     - 3
+     - the registered enable refusal equals the rule whenever the port is selected while PPS is
+       disabled
+   * - ``pps_commit_decision``
+     - 3
+     - the registered decision (applied or deferred, refused or not) equals the rule of the
+       completing cycle, and the width and guard stay legal
+   * - ``pps_schedule``
+     - 3
+     - while PPS is enabled, the target stays ahead of the cycle counter, the edge comparator never
+       misses its cycle, the interval, the period and the period plus the pending offset stay at or
+       above ``(PPS_WIDTH + G) * 2^16``, and an applied commit never meets an edge
+   * - ``pps_pulse``
+     - 3
+     - every reported edge rises on ``o_pps``: while a pulse is high, the target lies after the
+       last cycle of that pulse, so the comparator never fires while the pulse register is high
+
+The lemma jobs assume nothing but the port rules and the range of the counter and the target. The
+schedule job takes the lemmas as assumptions, because their own jobs prove them, and the pulse job
+takes the lemmas and the schedule properties the same way. No job assumes a property that depends
+on its own, so the chain is sound. With every lemma asserted again in the schedule job, and with the
+schedule and pulse properties in one job, the induction had not finished after 10 minutes. The pulse
+job keeps the last cycle of a pulse in a register of the proof, loaded when the comparator fires, so
+the solver does not have to add the cycle counter and the pulse count in every step. Every job also
+proves that the port holds the commit through both wait states and that the commit is applied
+exactly when the port accepts the write.
 
 ``formal/time/pps_schedule_reach.sby`` shows within 14 steps that an applied commit, a deferred
 commit, a scheduled edge, a commit deferred with the margin exactly 0 and a commit applied with the
-smallest positive margin (one 2^-16 cycle) are reachable. The last one needs 12 steps.
-``formal/time/pps_edge_reach.sby`` defines ``FORMAL_EDGE`` and shows with bitwuzla that an edge
-fires, which takes 22 steps after reset because the guard is at least 16 cycles.
+smallest positive margin (one 2^-16 cycle) are reachable. ``formal/time/pps_edge_reach.sby`` defines
+``FORMAL_EDGE`` and shows with bitwuzla that an edge fires, which takes 22 steps after reset because
+the guard is at least 16 cycles.
 
 The proof found one fault, since fixed: a period commit was checked only as ``P + O``, so with a
 positive offset pending a period below the width plus the guard was accepted, and the interval after
@@ -162,13 +212,17 @@ Property                         Meaning
 ``p_pps_period_floor``           the period and the next span stay at or above width plus guard
 ``p_pps_target_ahead``           the scheduled target stays ahead of the cycle counter
 ``p_pps_fire_not_late``          the scheduled edge is never in the past
-``p_pps_no_commit_clash``        an immediate commit and an edge never fall in one cycle
+``p_pps_no_commit_clash``        an applied commit and an edge never fall in one cycle
 ``p_pps_pulse_clear``            while a pulse is high, the scheduled edge lies after its last cycle
 ``p_pps_edge_rises``             the comparator never fires while the pulse register is high
 ``p_pps_pulse_width``            the output is high in the cycle after a fire
-``p_commit_sums_staged``         the sums staged in the first access cycle equal those of the
-                                 completing cycle
-``p_commit_one_wait``            a commit takes exactly one wait state
+``p_commit_sums_staged``         the change and the sums staged in the first access cycle equal
+                                 their rules in the second and completing cycles
+``p_commit_decision``            the registered decision equals the rule of the completing cycle
+``p_commit_two_waits``           a commit takes exactly two wait states
+``p_commit_with_write``          a commit is applied exactly when the port accepts its write
+``p_enable_judged``              the registered enable refusal equals the rule whenever the port is
+                                 selected while PPS is disabled
 ``p_error_with_ready``           the region answers an error only with ready
 ``p_push_closes_window``         the event window closes in the cycle after its push
 ================================ =================================================================

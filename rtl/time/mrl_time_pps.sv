@@ -411,12 +411,16 @@ module mrl_time_pps
   logic formal_past_valid = 1'b0;
   logic formal_past_rst_n = 1'b0;
   logic formal_check;
+  cycle_t formal_pulse_last;
   logic signed [MARGIN_W-1:0] formal_margin;
   logic [CYCLE_W-1:0] formal_edge_cycle;
 
   always @(posedge i_clk) begin
     formal_past_valid <= 1'b1;
     formal_past_rst_n <= i_rst_n;
+    if (pps_fire) begin
+      formal_pulse_last <= i_cycle + cycle_t'(pps_width_r);
+    end
   end
 
   assign formal_check = formal_past_valid && formal_past_rst_n && i_rst_n;
@@ -494,24 +498,42 @@ module mrl_time_pps
   end
 `endif
 
+  // Prove the schedule, or take it from its own job
+`ifdef FORMAL_SCHEDULE_PROVEN
+  `define MRL_SCHEDULE assume
+`else
+  `define MRL_SCHEDULE assert
+`endif
+
 `ifdef FORMAL_SCHEDULE
-  // Prove that the schedule never loses or crowds an edge
+  // Prove that the schedule never loses an edge and keeps its spans
   always @(posedge i_clk) begin
     if (formal_check) begin
-      assert (!pps_en_r || pps_interval_r >= width_guard);
-      assert (!pps_en_r || fire_span >= width_guard);
-      assert (!pps_en_r || period_wide >= width_guard);
-      assert (!pps_en_r || pps_target_r > {i_cycle, 16'h0000});
-      assert (!pps_en_r || formal_edge_cycle > i_cycle);
-      assert (!pps_edge_valid_r || pps_edge_pre_r == formal_edge_cycle - 1'b1);
-      assert (!pps_en_r || pps_edge_valid_r || formal_edge_cycle > i_cycle + 1'b1);
-      assert (!(pps_fire && commit_apply_done));
-      assert (!pps_en_r || !pps_out_r || formal_edge_cycle > i_cycle + cycle_t'(pps_count_r) + 1'b1);
+      `MRL_SCHEDULE(!pps_en_r || pps_interval_r >= width_guard);
+      `MRL_SCHEDULE(!pps_en_r || fire_span >= width_guard);
+      `MRL_SCHEDULE(!pps_en_r || period_wide >= width_guard);
+      `MRL_SCHEDULE(!pps_en_r || pps_target_r > {i_cycle, 16'h0000});
+      `MRL_SCHEDULE(!pps_en_r || formal_edge_cycle > i_cycle);
+      `MRL_SCHEDULE(!pps_edge_valid_r || pps_edge_pre_r == formal_edge_cycle - 1'b1);
+      `MRL_SCHEDULE(!pps_en_r || pps_edge_valid_r || formal_edge_cycle > i_cycle + 1'b1);
+      `MRL_SCHEDULE(!(pps_fire && commit_apply_done));
+    end
+  end
+`endif
+
+`ifdef FORMAL_PULSE
+  // Prove that every edge rises
+  // The last cycle of a pulse is kept from the edge on, so no step has to add the count again.
+  always @(posedge i_clk) begin
+    if (formal_check) begin
+      assert (!pps_out_r || formal_pulse_last == i_cycle + cycle_t'(pps_count_r));
+      assert (!pps_en_r || !pps_out_r || pps_target_r > {formal_pulse_last + 1'b1, 16'h0000});
       assert (!pps_fire || !pps_out_r);
     end
   end
 `endif
   `undef MRL_LEMMA
+  `undef MRL_SCHEDULE
 
   // Reach an applied commit, a deferred commit and a scheduled edge
   always @(posedge i_clk) begin
