@@ -26,7 +26,7 @@
     localparam bit [11:0] LOOP_RESERVED_FIRST = 12'h51C;
     localparam bit [11:0] LOOP_CH_STRIDE = 12'h020;
     localparam int MEAS_POP_WAIT_STATES = 2;
-    localparam int COMMIT_WAIT_STATES = 1;
+    localparam int COMMIT_WAIT_STATES = 2;
     localparam bit [31:0] LOOP_LOCK_CONFIG_RESET = 32'h593C_0014;
     localparam bit [31:0] LOOP_CN0_CONFIG_RESET = 32'hDE82_0014;
     localparam bit [31:0] LOOP_LOSE_CONFIG_RESET = 32'hBCEC_27AD;
