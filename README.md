@@ -204,4 +204,27 @@ handshake and RAM wrappers in `rtl/common`.
 
 ### Measured results
 
-TTS_RESULTS_TABLE
+Each figure below comes from the make target named beside it, run on 21 December 2026 on the
+shipped sources. A target is the requirements' or the plan's figure, as named.
+
+| Check | Target | Measured | Make target |
+|---|---|---|---|
+| DDMTD phase over a whole cycle, N = 2^10, 10 ps RMS jitter on every clock | sub-nanosecond | 126 phases through the wrap and the synchronizer edges: RMS 8.4 ps, worst 27.0 ps against the true phase (`tts.dmtd_sweep`) | `make test-tts` |
+| DDMTD phase, unit bench | within the resolution T/N | worst 5.56 ps at N = 2^10 (resolution 7.81 ps), 0.024 ps at N = 2^16, averages bit-exact for M = 1 to 256 (`tts_dmtd.phase_sweep`, `tts_dmtd.averaging`) | `make test-tts_dmtd` |
+| Pull-in from 10 ppm at N = 2^10 | lock within 50 ms | locked after 1.396 ms, no mismatch flag (`tts.pull_in`) | `make test-tts` |
+| Pull-in from 10 ppm at N = 2^14 | reported | PULL_IN_LONG | `make test-tts-long` |
+| Helper ratio (T1) | wrong ratio flagged, none at 10 ppm | flagged at reference beat periods 512 and 1,120, clear at 1,024 and 1,056 (`tts.helper_mismatch`); no flag at ±10 ppm at N = 2^14 (`tts_dmtd.mismatch`) | `make test-tts`, `make test-tts_dmtd` |
+| Locked phase error against the true phase | reported | RMS 5.4 ps, worst 13.9 ps at setpoint 0; RMS 16.5 ps, worst 34.6 ps at setpoint 1/4 cycle (`tts.locked_phase`) | `make test-tts` |
+| Transmit and receive stamps | within 1 ns of true time (fine flag set) | 200 transmit stamps bit-exact; 200 receive stamps, worst 47.6 ps (`tts.stamps`) | `make test-tts` |
+| Receive stamps, 2 ppm free-running clock under the rate actuator (T4) | within 1 ns | 2,273 stamps, all fine, RMS 21.1 ps, worst 96.4 ps (`tts.stamps_rate`) | `make test-tts` |
+| Pulse stamps over random arrival phases (T5) | within a quarter cycle (2 ns) | 300 stamps, worst 1.989 ns, mean −0.051 ns (`tts.pulse_stamps`) | `make test-tts` |
+| Pulse loop (T5) | mean time error reported | local time at the true second: mean 65.0 ps, RMS 300.7 ps, worst 673.4 ps over 200 seconds (`tts.pulse_loop`) | `make test-tts` |
+| Two-way time transfer over an asymmetric link | within 1 ns of the master after convergence | core minus master: mean −3.9 ps, RMS 6.9 ps, worst 15.5 ps over 62,500 samples (`tts.two_way`) | `make test-tts` |
+| PPS over many short test seconds (T3) | edge on the predicted cycle, residual bit-exact | 203 edges and 40 skipped carries bit-exact to the model, residuals in every eighth of the cycle (`tts.pps_seconds`), steps and slews meeting pulses and boundaries (`tts.pps_step_slew`) | `make test-tts` |
+| Holdover (T2) | entry on faults of the selected source only, exit after R updates | every fault of the DDMTD source with exit after R results, pulse mode with the reference and helper clocks stopped and pulses removed and restored, the pulse and firmware updates checked against the servo model (`tts.hold_dmtd`, `tts.hold_pulse`, `tts.hold_firmware`) | `make test-tts` |
+| Registers and interrupts | as specified | reset values, read-back, refusals, wide reads, FIFO, all 14 interrupt sources (`tts.reg_*`, `tts.fifo`, `tts.interrupts`) | `make test-tts` |
+| Each reset alone in mid-traffic | as specified, first access after it served | core, helper and reference resets (`tts.reset_core`, `tts.reset_helper`, `tts.reset_ref`) | `make test-tts` |
+| Servo against a floating-point filter | within the bound derived from the loop | worst 0.90 against 5.91 (2^-16 cycle), same settling (`tts_servo.response_dmtd`); every output bit-exact to the fixed-point model (`tts_servo.exact_*`) | `make test-tts_servo` |
+| Proofs | pass | handshake across either reset (PDR), timestamp FIFO (k-induction), time-of-day step and its carry-save sums (k-induction) | `make formal` |
+| Planted faults | every one killed | 10 of 10 rows of the core killed | `make mutants` |
+| Synthesis, slow corner, 125 MHz | no negative slack | SYNTH_TTS | `make synth-tts` |
