@@ -320,10 +320,19 @@ so that ``make test`` counts them as known issues.
    * - Item
      - Reason
    * - Size
-     - ``make synth-tts`` gives about 56,600 cells with five 64x22 SRAM macros, against the plan's
-       budget of about 20,000 cells. The servo's shared multiplier and sequencer (about 17,000 cells),
+     - ``make synth-tts`` gives 60,272 cells and 5,622 flops with five 64x22 SRAM macros
+       (1.02 mm² before placement), against the plan's budget of about 20,000 cells. The servo's shared multiplier and sequencer (about 17,000 cells),
        the timestamp arithmetic with its extrapolation multiplies and the time-of-day counter's
        parallel carry paths are the largest parts. No area target is set by the requirements.
+   * - Timing of the core at 125 MHz
+     - Missed at the first attempt. ``make synth-tts`` gives −1.827 ns after pre-placement buffering
+       at 35 endpoints, from the second length register ``u_tod/o_second`` through the servo's range
+       test of a step in its strobe cycle and the step's normalization into ``jump_subsec_r`` and
+       ``jump_adjust_r`` of ``u_tod/u_count``. Eight more endpoints there are inside the 0.8 ns
+       margin. The range test was moved into the strobe cycle to close a case found in review (a
+       ``TOD_SECOND`` write between the servo's first test and its step). The fix is to register the
+       step strobe after its range test and to refuse ``TOD_SECOND`` writes while a servo step is
+       pending for both cycles. Every other endpoint has more than 0.8 ns.
    * - Timestamp FIFO in SRAM
      - The 16 entries of 105 bits exceed the 1,024-bit limit for flops, so they sit in five 64x22
        macros, of which 16 words are used. The macros take 196,992 um², more than the 191,000 um² of

@@ -910,3 +910,46 @@ The unit after buffering:
      - 5.579 ns
    * - Flip-flops
      - 4,221
+
+Time-transfer and servo core
+----------------------------
+
+``make synth-tts`` synthesizes ``mrl_tts`` alone (``rtl/mrl_tts.f``) with ``syn/tts/config.mk``,
+which takes the baseband's flow settings and SRAM macro lists and retargets them, and times it at
+the slow corner with ``syn/tts/constraint.sdc`` and a margin of 0.8 ns (10% of 8 ns). The steps and
+reports are those of ``make synth`` and land in ``build/synth_tts``.
+
+The constraints time ``i_clk``, ``i_clk_dmtd`` and ``i_clk_ref`` at 125 MHz. The clocks are
+asynchronous, and each ordered pair of them gets ``set_max_delay 8.0 -ignore_clock_latency``, which
+bounds every crossing by one period of the receiving clock. Asynchronous clock groups are not
+declared, because OpenSTA would drop those bounds. The paths from the ``i_clk`` and ``i_clk_ref``
+ports to the helper clock are false paths, since the DDMTD samples those clocks as data, and
+``i_pps_in`` is a false path into its synchronizers. Every other input has 30% of a period of input
+delay on its own clock, and every output 30% of output delay on ``i_clk``.
+
+The figures below come from one ``make synth-tts`` on the shipped sources, run on 21 December 2026.
+
+============================== ======== ============ ===========================================
+Instance                       Cells    Area (um²)   Contents
+============================== ======== ============ ===========================================
+``u_dmtd``                     3,487    57,900       samplers, deglitchers, phase and averages
+``u_tod``                      15,781   188,700      registers (2,787) and counter (12,994)
+``u_stamp``                    19,335   486,400      stamp arithmetic, phase extrapolation,
+                                                     staging, shared adder, FIFO with 5 macros
+``u_servo``                    12,125   174,000      registers and states (6,471), filter
+                                                     program (472) and multiplier (5,182)
+``mrl_tts`` total              60,272   1,020,000    5,622 flops, five RM_IHPSG13_2P_64x22 macros
+                                                     (196,992 um²)
+============================== ======== ============ ===========================================
+
+The servo row sums ``mrl_tts_servo`` with its filter and multiplier, and the stamp row sums
+``mrl_tts_stamp`` with its submodules. The top level adds about 2,000 cells of APB slave and glue.
+
+After pre-placement buffering the worst setup slack is −1.827 ns at 35 endpoints, all in the time
+of day unit: the register ``o_second`` (the second length S) to ``jump_subsec_r`` and
+``jump_adjust_r`` of ``u_tod/u_count``. The path runs through the servo's range test of a step
+against S in its strobe cycle, the step offset selection and the carry-save normalization of the
+step. Before buffering it is −1.685 ns. Eight more endpoints on the same registers are inside the
+0.8 ns margin. Every other endpoint has more than 0.8 ns. Hold misses by up to 0.506 ns at 122
+data inputs of the FIFO macros, which the layout's hold repair must fix. This miss is listed in the
+known issues.
