@@ -6,6 +6,9 @@ through an APB4 slave. Its first job is exact time: every channel's code and car
 latched on one common sample, and the 1PPS output lands on a computed cycle with its sub-cycle
 residual reported.
 
+The repository also holds the first companion block, the time-transfer and servo core `mrl_tts`,
+which is usable alone and described in its own section at the end of this file.
+
 ```
  i_sample_*  +--------+  baseband 4+4 bit   +-----------------------------+  dumps  +----------+
  ----------->| mrl_fe |-------------------->| mrl_corr                    |-------->| mrl_loop |
@@ -227,4 +230,4 @@ shipped sources. A target is the requirements' or the plan's figure, as named.
 | Servo against a floating-point filter | within the bound derived from the loop | worst 0.90 against 5.91 (2^-16 cycle), same settling (`tts_servo.response_dmtd`); every output bit-exact to the fixed-point model (`tts_servo.exact_*`) | `make test-tts_servo` |
 | Proofs | pass | handshake across either reset (PDR), timestamp FIFO (k-induction), time-of-day step and its carry-save sums (k-induction) | `make formal` |
 | Planted faults | every one killed | 10 of 10 rows of the core killed | `make mutants` |
-| Synthesis, slow corner, 125 MHz | no negative slack | SYNTH_TTS | `make synth-tts` |
+| Synthesis, slow corner, 125 MHz | no negative slack | 60,272 cells, 5,622 flops, five SRAM macros, 1.02 mm²; setup missed by 1.827 ns at 35 endpoints after buffering, on the step path from the second length through the servo into the time of day (listed), every other endpoint above the 0.8 ns margin | `make synth-tts` |
