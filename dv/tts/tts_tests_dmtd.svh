@@ -268,6 +268,21 @@ task check_held(string cause, bit [23:0] held_word);
         "%s: SERVO_AVERAGE %0d in holdover", cause, $signed(value)));
 endtask
 
+typedef struct {
+  longint   cycle;
+  bit [1:0] state;
+} state_read_t;
+
+state_read_t state_log[$];
+
+// Servo state read last at or before a cycle, LOCKED before the first read
+function bit [1:0] state_before(longint at);
+  bit [1:0] state;
+  state = 2'd2;
+  foreach (state_log[i]) if (state_log[i].cycle <= at) state = state_log[i].state;
+  return state;
+endfunction
+
 // Holdover in the DDMTD mode: lost reference, mismatch, result timeout and the command
 task test_hold_dmtd();
   bit reached;
@@ -275,6 +290,8 @@ task test_hold_dmtd();
   bit [31:0] value;
   int good;
   bit [23:0] held;
+  int first_event;
+  longint holdover_cycle;
   bring_up();
   osc.offset = 1.0e-6;
   fw.set(INT_ENABLE, 32'h3FFF);
@@ -301,17 +318,35 @@ task test_hold_dmtd();
     entered = fw.irq_count[IRQ_HOLD_ENTERED];
     left = fw.irq_count[IRQ_HOLD_LEFT];
 
-    // Take the fault while locked, and hold the last locked output
+    // Take the fault while locked, reading SERVO_STATE every few cycles until HOLDOVER, so that each
+    // update's output can be told by the state it started in. With AVERAGE 0 the held output is
+    // the output of the last update that started in LOCKED, which may be one that the fault
+    // disturbed before its flag came up.
     results_until_state(4'b0100, 50, good, reached);
+    first_event = dco_events.size();
     held = dco_events.size() > 0 ? dco_events[$].word : vif.dco_word;
+    state_log.delete();
     case (cause)
       0: ref_clock.stop();
       1: helper.period = NOMINAL_PERIOD_NS * 1121.0 / 1120.0;
       2: helper.stop();
       default: servo_control(1, 1);
     endcase
-    wait_state(4'b1000, 100000.0, reached, elapsed, 16);
-    check(reached, $sformatf("%s: no holdover", name));
+    holdover_cycle = -1;
+    repeat (2500) begin
+      fw.get(SERVO_STATE, value);
+      state_log.push_back('{cycle, value[1:0]});
+      if (value[1:0] == 2'd3) begin
+        holdover_cycle = cycle;
+        break;
+      end
+      wait_cycles(8);
+    end
+    check(holdover_cycle >= 0, $sformatf("%s: no holdover", name));
+    for (int i = first_event; i < dco_events.size(); i++) begin
+      if (dco_events[i].cycle >= holdover_cycle - 16) break;
+      if (state_before(dco_events[i].cycle - 20) == 2'd2) held = dco_events[i].word;
+    end
     wait_cycles(2000);
     check_held(name, held);
     fw.get(SERVO_STATE, value);
