@@ -26,7 +26,7 @@
     localparam bit [11:0] LOOP_RESERVED_FIRST = 12'h51C;
     localparam bit [11:0] LOOP_CH_STRIDE = 12'h020;
     localparam int MEAS_POP_WAIT_STATES = 2;
-    localparam int COMMIT_WAIT_STATES = 1;
+    localparam int COMMIT_WAIT_STATES = 2;
     localparam bit [31:0] LOOP_LOCK_CONFIG_RESET = 32'h593C_0014;
     localparam bit [31:0] LOOP_CN0_CONFIG_RESET = 32'hDE82_0014;
     localparam bit [31:0] LOOP_LOSE_CONFIG_RESET = 32'hBCEC_27AD;
@@ -509,6 +509,7 @@
       lock_settings = '{lock_window: 5, lock_declare: LOCK_DECLARE, lock_lose: LOCK_LOSE,
                         cn0_window: CN0_WINDOW, cn0_declare: CN0_DECLARE, cn0_lose: CN0_LOSE};
       place_lock_sky(starts);
+      pps_edges_seen = 0;
       program_dump_lengths('{1, 1, 1, 1});
       write_reg("LOOP_BITSYNC_CONFIG", regs.put_field("LOOP_BITSYNC_CONFIG_THRESHOLD", 1) |
                                        regs.put_field("LOOP_BITSYNC_CONFIG_MARGIN", 1));
