@@ -49,13 +49,10 @@ task test_dmtd_sweep();
       wait_cycles(rng.range(50, 200));
     end
   end
-  // Jitter moves each tag, so both periods are held to the specification's mismatch limit of N/16
   fw.get(DMTD_REF_PERIOD, value);
-  check(value >= 1024 - 64 && value <= 1024 + 64, $sformatf(
-        "reference beat period %0d at N = 1024", value));
+  check(value == 1024, $sformatf("reference beat period %0d at N = 1024", value));
   fw.get(DMTD_LOCAL_PERIOD, value);
-  check(value >= 1024 - 64 && value <= 1024 + 64, $sformatf(
-        "local beat period %0d with syntonized clocks", value));
+  check(value == 1024, $sformatf("local beat period %0d with syntonized clocks", value));
   wait_cycles(300);
   begin
     real mean;
@@ -163,9 +160,8 @@ task test_helper_mismatch();
     check(value[2] == expected[i], $sformatf(
           "MISMATCH %b with a reference beat period of %0d", value[2], periods[i]));
 
-    // Jitter moves each tag, so the period is held to the specification's mismatch limit of N/16
     fw.get(DMTD_REF_PERIOD, value);
-    check(value >= periods[i] - 64 && value <= periods[i] + 64, $sformatf(
+    check(value >= periods[i] - 2 && value <= periods[i] + 2, $sformatf(
           "DMTD_REF_PERIOD %0d for a period of %0d", value, periods[i]));
     if (expected[i] && i == 1)
       check(fw.irq_count[IRQ_HELPER_MISMATCH] > earlier, "no HELPER_MISMATCH interrupt");
