@@ -39,10 +39,11 @@ Failing tests
 Mutants
 -------
 
-The mutant table holds deliberate test bugs, each applied to a copy of the repository. These rows
-are not killed by their test and have no equivalence proof. Both are waived as equivalent, which is
-the requirements' limit of two waivers. Rows 7 and 19 also survive their tests, but ``make formal``
-proves them equivalent, as the test plan describes under Equivalence proofs.
+The mutant table holds deliberate test bugs, each applied to a copy of the repository. The row
+below is not killed by its test and has no equivalence proof, so it is waived as equivalent, within
+the requirements' limit of two waivers. Rows 7, 13 and 19 also survive their tests, but
+``make formal`` proves them equivalent, as the test plan describes under Equivalence proofs. Row 13
+is judged by its proof alone and is not simulated by ``make mutants``.
 
 .. list-table::
    :header-rows: 1
@@ -50,10 +51,6 @@ proves them equivalent, as the test plan describes under Equivalence proofs.
 
    * - Row
      - Reason
-   * - ``mutants.13``
-     - Waived as equivalent. The sorted peak list keeps its used flags in order and treats an unused
-       entry as beaten, so when neither the entry nor the one above it is beaten both entries are used
-       and the mutated branch copies the same value.
    * - ``mutants.17``
      - Waived as equivalent. The first output of every transform carries ``o_first``, which forces the
        output position to zero, so the reset value of the output counter is never seen.
@@ -167,11 +164,6 @@ Weaknesses and untested paths
        tested.
    * - Acquisition status fields
      - ``detected_count``, ``phase``, ``prn`` and ``bin`` are not checked against a model.
-   * - Lock lose thresholds after reset
-     - ``LOOP_LOSE_CONFIG`` resets to 0, so code lock is never lost and phase lock is lost only at a
-       negative mean ratio until firmware writes it. The end-to-end bench does not write it. Only
-       ``top.lock_lost`` writes it at the top level, and no test reads its reset value there. The
-       loop bench drives both thresholds directly.
    * - Handover requests
      - Served one at a time. A second request is refused with START_BUSY for about 200 cycles.
    * - Dual-port SRAM read of the word being written
@@ -222,14 +214,10 @@ Weaknesses and untested paths
        first whole bit after bit sync ends 41 ms after the start and the next one would pass the
        60 ms limit of a sample-level run.
    * - Data-bit FIFO overflow through the registers
-     - Not tested at the top level. Sixteen channels push at most 32 bits within 60 ms, so no
-       sample-level run reaches the 33rd bit. The loop bench checks the overflow at the ``mrl_loop``
-       ports, but the count in ``LOOP_BIT_FIFO_DROPPED`` and the ``BIT_OVERFLOW`` interrupt bit have
-       no test.
-   * - Loss of lock at the top level
-     - ``top.lock_lost`` removes one satellite with 1 ms dumps on every profile, so a loss found
-       after a profile or length change and a loss of a channel on 20 ms dumps are not tested at the
-       top level. The end-to-end bench does not make a channel lose lock.
+     - Cannot be reached at the top level. Each of the 16 channels can push at most two whole bits
+       within the 60 ms limit of a sample-level run (the test plan gives the count), so the 33rd push
+       never comes. The loop bench checks the overflow at the ``mrl_loop`` ports, but the count in
+       ``LOOP_BIT_FIFO_DROPPED`` and the ``BIT_OVERFLOW`` interrupt bit have no test.
    * - FFT twiddle tables of 256 and 1,024 points
      - Generated like the others, but no bench instance has a stage of those groups (L = 8 or 10), so
        ``cosine_256``, ``sine_256``, ``cosine_1024`` and ``sine_1024`` are not simulated.
@@ -293,30 +281,6 @@ Weaknesses and untested paths
      - The header carries no access types, so ``scripts/check_regs.py`` compares offsets, fields,
        reset values and stated constants only. Access is checked at the pins by ``top.reg_readback``
        and ``top.reg_refusal``.
-   * - Acquisition register reset values
-     - The acquisition register section gives no reset values. ``top.reg_reset`` reads every
-       acquisition register after reset without an error and prints its value, but does not judge it.
-   * - Reserved word of the loop channel windows
-     - The loop register section says that the word at 0x11C+0x20c is reserved and reads as zero,
-       while the loop part of the interface specification refuses every address that the section
-       does not list. ``top.reg_refusal`` checks that the word reads 0 and prints PSLVERR without
-       judging it (the last run read it without an error), and no test writes it.
-   * - Register tests without traffic
-     - Only ``top.reg_reset`` runs channels, epochs and events before its reset. The read-back,
-       refusal and wait-state tests run with the sample stream stopped, so no source sets a status
-       bit, the counters hold still and only one measurement record is popped. The refused accesses
-       are not repeated while channels, epochs or PPS edges are running.
-
-Time-transfer and servo core
-----------------------------
-
-These items belong to ``mrl_tts``. Its failing tests, if any, are also named here in literal form,
-so that ``make test`` counts them as known issues.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
    * - Item
      - Reason
    * - Size
