@@ -23,6 +23,17 @@ Failing tests
        after the start is at least 0.997. The spread of the five-sum estimator is about 8.9 Hz at this
        level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed gives 94
        (RMS error 9.5 Hz).
+   * - ``tts.helper_mismatch``
+     - Fails on its first limit: ``DMTD_REF_PERIOD`` reads 1,020 for a reference beat period of 1,024
+       helper cycles, against the ±2 cycles the bench set before its first run. The clocks carry
+       10 ps RMS jitter, and at N = 2^10 one helper cycle is 7.8 ps of phase, so the deglitched edge
+       tags move by several cycles and so does their difference. The specification's sentence that the
+       reference period is N exactly holds only without jitter, and it gives no tolerance. The
+       mismatch flag itself behaves as specified (clear at 1,024 and 1,056, set at 512 and 1,120).
+   * - ``tts.dmtd_sweep``
+     - Fails on its first limit for the same reason: the reference beat period reads 1,023 where the
+       bench expects exactly 1,024 with syntonized clocks and 10 ps RMS jitter. Every phase and receive
+       stamp of the sweep is within its limits (RMS 8.4 ps, worst 27.0 ps).
    * - ``acq.strong_with_weak_1ms``
      - Fails in the model too, after a second attempt. At T = 1 ms the leak of PRN 2 (62 dB-Hz) is
        as strong as the satellite on PRN 13 (42 dB-Hz), so no change of the ratio test reaches it.
