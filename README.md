@@ -215,7 +215,7 @@ shipped sources. A target is the requirements' or the plan's figure, as named.
 | DDMTD phase over a whole cycle, N = 2^10, 10 ps RMS jitter on every clock | sub-nanosecond | 126 phases through the wrap and the synchronizer edges: RMS 8.4 ps, worst 27.0 ps against the true phase (`tts.dmtd_sweep`, which fails its exact beat-period check under jitter, listed) | `make test-tts` |
 | DDMTD phase, unit bench | within the resolution T/N | worst 5.56 ps at N = 2^10 (resolution 7.81 ps), 0.024 ps at N = 2^16, averages bit-exact for M = 1 to 256 (`tts_dmtd.phase_sweep`, `tts_dmtd.averaging`) | `make test-tts_dmtd` |
 | Pull-in from 10 ppm at N = 2^10 | lock within 50 ms | locked after 1.396 ms, no mismatch flag (`tts.pull_in`) | `make test-tts` |
-| Pull-in from 10 ppm at N = 2^14 | reported | PULL_IN_LONG | `make test-tts-long` |
+| Pull-in from 10 ppm at N = 2^14 | reported | locked after 19.685 ms, local beat period 14,077 helper cycles, no mismatch flag (`tts.pull_in_long`) | `make test-tts-long` |
 | Helper ratio (T1) | wrong ratio flagged, none at 10 ppm | flagged at reference beat periods 512 and 1,120, clear at 1,024 and 1,056 (`tts.helper_mismatch`, which fails its ±2-cycle check of the period read back under jitter, listed); no flag at ±10 ppm at N = 2^14 (`tts_dmtd.mismatch`) | `make test-tts`, `make test-tts_dmtd` |
 | Locked phase error against the true phase | reported | RMS 5.4 ps, worst 13.9 ps at setpoint 0; RMS 16.5 ps, worst 34.6 ps at setpoint 1/4 cycle (`tts.locked_phase`) | `make test-tts` |
 | Transmit and receive stamps | within 1 ns of true time (fine flag set) | 200 transmit stamps bit-exact; 200 receive stamps, worst 47.6 ps (`tts.stamps`) | `make test-tts` |
