@@ -22,7 +22,8 @@ Failing tests
        estimate from the same five sums also puts 94 of 100 within 20 Hz, and the prompt correlation
        after the start is at least 0.997. The spread of the five-sum estimator is about 8.9 Hz at this
        level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed gives 94
-       (RMS error 9.5 Hz).
+       (RMS error 9.5 Hz). Two runs of 1,000 trials with fresh seeds put 966 and 968 within 20 Hz
+       (95% Wilson intervals 95.3 to 97.6% and 95.5 to 97.7%, ``make test-ffe-stats``).
    * - ``tts.helper_mismatch``
      - Fails on its first limit: ``DMTD_REF_PERIOD`` reads 1,020 for a reference beat period of 1,024
        helper cycles, against the ±2 cycles the bench set before its first run. The clocks carry
@@ -170,6 +171,9 @@ Weaknesses and untested paths
 
    * - Item
      - Reason
+   * - Concurrent assertions in the acquisition proofs
+     - The formal front end drops concurrent assertions, so ``code_order`` proves only the immediate
+       ones. The ``a_*`` assertions of the acquisition units are checked in simulation only.
    * - Long integrations
      - Tested at T = 2 ms and N = 6 and on one PRN and bin. A refused capture inside a cell is not
        tested.
@@ -208,10 +212,6 @@ Weaknesses and untested paths
        ``+seed=4`` clamped 48 and 266 integrators and 34 and 73 rates, with no error. The suite runs
        only the default seed, so the clamps of the carrier and code steps are not checked in every
        run.
-   * - File size
-     - Three files hold more than about 600 lines of logic, counted without blank and comment lines:
-       ``mrl_acq_xcorr.sv`` (793), ``mrl_acq_ctrl.sv`` (715) and ``mrl_csr.sv`` (659). They are not
-       split yet.
    * - Yosys state-machine pass
      - Turned off in synthesis because Yosys 0.69 crashes in it on this design, so state registers keep
        the encoding written in the RTL.

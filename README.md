@@ -84,13 +84,14 @@ OpenROAD-flow-scripts with the IHP SG13G2 kit in `$PDK_ROOT`.
 | `make mutants` | the planted faults of `dv/mutants/mutants.tsv` against their tests |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points over the benches |
 | `make test-acq-stats` | the detection, false-alarm and 1 ms x 10 search-time statistics |
+| `make test-ffe-stats` | 1,000 handover trials at 42 dB-Hz with a fresh seed beside `ffe.handover_rate`, with 95% intervals and the summed-product comparison |
 | `make synth` | synthesis of the full design and static timing at the slow corner (`make synth-unit UNIT=name` for one unit alone, `make synth-acq` for the acquisition engine) |
 | `make gate-sim` | a directed test of the synthesized netlist from X in Icarus |
 | `make pnr UNIT=mrl_fe` | layout of one unit, or of the whole design with `UNIT=mrl_top`, with the stock OpenROAD flow |
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs its packages and runs
 `make lint`, `make elab`, `make test`, `make formal` and `make mutants`, printing the time of each
-step. `make coverage`, `make test-acq-stats`, `make synth`, `make gate-sim` and `make pnr` are run
+step. `make coverage`, `make test-acq-stats`, `make test-ffe-stats`, `make test-tts-long`, `make synth`, `make synth-tts`, `make gate-sim` and `make pnr` are run
 by hand.
 
 ## Measured results
