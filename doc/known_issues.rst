@@ -153,6 +153,13 @@ Missed or unmeasured targets
        hold by 0.118 ns. The wires across the die make paths between units that the unit runs do
        not see, so the whole design needs a floorplan with its units placed as regions, which was
        not tried. Clock tree synthesis was still running when these figures were written.
+       A second run on 20 and 21 December 2026, on the sources before this release's changes and
+       with the whole design packed at 60% utilization, a placement density of 0.68 and twice the
+       macro placer's wire-length weight, made a die of 4.36 mm by 4.36 mm (floorplan: 0.031 ns of
+       setup slack at the slow corner, hold −0.728 ns). Global placement alone took 7,128 s on 2 cores
+       and left −6.38 ns of setup slack (total −4,488 ns), worse than the looser floorplan, so the
+       setting was not kept. Registering the outputs of each unit that feed another unit through
+       logic was not done, and the run was stopped after global placement.
    * - CI time
      - ``taskset -c 0,1 bash .ci/run`` took 3,307 s (55 minutes) on 2 cores, under the 60 minutes
        that CI must fit on such a machine but over the requirements' aim of half an hour and close to

@@ -7,13 +7,6 @@ include $(MRL_PNR_DIR)/../config.mk
 UNIT ?= mrl_fe
 include $(MRL_PNR_DIR)/../unit_files.mk
 
-# Pack the whole design tighter than a unit, because long wires between units failed setup
-ifeq ($(UNIT),mrl_top)
-export CORE_UTILIZATION = 60
-export PLACE_DENSITY = 0.68
-export RTLMP_WIRELENGTH_WT = 200
-endif
-
 # Core 20 um inside the die so the power ring fits
 export CORE_MARGIN = 20
 
