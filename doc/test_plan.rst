@@ -509,9 +509,12 @@ handover_cmd_refusal PASS        14         0       0     0 0 (0)               
 data_bits_short      PASS       755 5,482,839       0   174 174 (8)                   3,440,345
 data_bits_long       PASS       435 5,482,746       0    94 94 (8)                    3,440,345
 lock_lost            PASS       137 1,636,499       0    98 98 (4)                    2,057,138
-reg_reset            PASS       857     4,187       0     0 0 (0)                        10,420
+lock_lost_defaults   PASS       202 2,717,922       0   164 168 (4)                   3,408,906
+lock_lost_profiles   PASS       120 2,718,283       0    82 86 (4)                     3,409,375
+reg_reset            PASS       887     4,014       0     0 0 (0)                        10,460
 reg_readback         PASS     1,352         0       0     0 0 (0)                        20,503
-reg_refusal          PASS     3,543         0       0     0 0 (0)                         6,362
+reg_refusal          PASS     3,591         0       0     0 0 (0)                         6,394
+reg_refusal_traffic  PASS    18,389   598,224       9    36 40 (4)                       757,036
 reg_wait_states      PASS     1,086         0       0     0 0 (0)                         2,306
 reg_pps_commit_wait  PASS        14         0       0     0 0 (0)                            32
 ==================== ====== ======= ========= ======= ===== ======================= ===========
@@ -521,7 +524,15 @@ test passed in 352 seconds of processor time. The other rows were not refreshed 
 alone (``make test-top TOP_TESTS=lock_lost``), the test draws other satellites and takes about 2.9
 million cycles and 80 to 90 seconds of processor time.
 
-The five ``reg_`` rows come from a later run of ``make test-top BUILD_JOBS=2`` with the default
+The rows of lock_lost_defaults, lock_lost_profiles, reg_reset, reg_refusal and reg_refusal_traffic
+come from a later run of ``make test-top BUILD_JOBS=2`` with the default seed and the bench already
+built, in which all 29 tests passed in 851 seconds of processor time and 955 seconds of wall time on
+a machine loaded by other jobs. In that run reg_reset found 87 registers other than their reset
+value before its reset. lock_lost_defaults and lock_lost_profiles take about 3.4 million cycles
+each, and each took about 157 s of processor time when the bench binary ran it alone
+(``+test=lock_lost_defaults``, as ``make test-top TOP_TESTS=lock_lost_defaults`` does).
+
+The other ``reg_`` rows come from an earlier run of ``make test-top BUILD_JOBS=2`` with the default
 seed and the bench already built, in which the 21 tests above passed again, in 358 seconds of
 processor time and 428 seconds of wall time. The four passing ``reg_`` tests also passed alone with
 seeds 1, 77 and 4242. ``reg_pps_commit_wait`` was first written for a commit of two wait states,
