@@ -65,7 +65,9 @@ is judged by its proof alone and is not simulated by ``make mutants``.
      - Reason
    * - ``mutants.17``
      - Waived as equivalent. The first output of every transform carries ``o_first``, which forces the
-       output position to zero, so the reset value of the output counter is never seen.
+       output position to zero, so the reset value of the output counter is never seen at an output
+       point. Since the outputs hold between output points, the counter's reset value does show on
+       ``o_index`` before the first output after reset, which the port table leaves undefined.
 
 Missed or unmeasured targets
 ----------------------------
@@ -178,6 +180,25 @@ Weaknesses and untested paths
 
    * - Item
      - Reason
+   * - Lock reset settings
+     - The reset values of ``LOOP_LOCK_CONFIG``, ``LOOP_CN0_CONFIG`` and ``LOOP_LOSE_CONFIG`` are
+       derived for the 1 ms reset profile (declare at 35 dB-Hz, lose 6 dB lower, windows of 20 dumps).
+       With K ms dumps they stand for a level 10·log10(K) dB lower. The end-to-end bench writes the
+       declare thresholds and keeps the reset lose thresholds.
+   * - Loss of lock at the top level
+     - ``top.lock_lost_profiles`` covers the loss of phase lock on 20 ms dumps. Code lock cannot fall
+       on 20 ms dumps within 60 ms of signal, because the windows restart at 21 and 41 ms and the next
+       pair of dumps ends at 61 ms. Channel 1 of that test loses lock through noise, with a chance of
+       about 0.05% per seed of no loss by the check, and ``top.lock_lost_defaults`` has about a 0.5%
+       chance per seed that neither flag falls within its window. Both were run on the default seed.
+   * - Register tests without traffic
+     - The read-back and wait-state tests still run with the sample stream stopped.
+       ``top.reg_refusal_traffic`` repeats the refusals while channels track and epochs and PPS edges
+       run.
+   * - Mutant row 33
+     - Killed only by the acquisition bench's watchdog of 40 million cycles. Its run took 798 s in the
+       last CI run, and two runs of this release on a loaded machine passed the 900 s limit of a row,
+       which would count as a failure to run, not as a kill.
    * - Concurrent assertions in the acquisition proofs
      - The formal front end drops concurrent assertions, so ``code_order`` proves only the immediate
        ones. The ``a_*`` assertions of the acquisition units are checked in simulation only.
@@ -211,14 +232,6 @@ Weaknesses and untested paths
    * - End-to-end data bits
      - One whole data bit per channel is scored, because only bit sync with threshold 1 fits in the
        60 ms limit of a sample-level run.
-   * - Loop clamp coverage
-     - The stimulus of the random loop test depends on the engine's timing. When the service grew by
-       a few cycles, its run with the default seed went from 33,432 dumps with 355 integrator and 243
-       rate clamps to 19,695 dumps with 10 integrator clamps and no 32-bit rate clamp
-       (``make test-loop``, test ``loop.random``). The same binary run by hand with ``+seed=2`` and
-       ``+seed=4`` clamped 48 and 266 integrators and 34 and 73 rates, with no error. The suite runs
-       only the default seed, so the clamps of the carrier and code steps are not checked in every
-       run.
    * - Yosys state-machine pass
      - Turned off in synthesis because Yosys 0.69 crashes in it on this design, so state registers keep
        the encoding written in the RTL.
@@ -245,12 +258,6 @@ Weaknesses and untested paths
        minutes of ABC ``pdr`` on a loaded machine. The direction tag reaches the data only through
        the sign choices of the rotation and of the twiddle, so the result is expected to hold at
        every size, but the two instances in ``mrl_acq`` (L = 11, 16 bits) are not proven.
-   * - FFT outputs between output points
-     - The port description of ``mrl_fft`` says that ``o_re``, ``o_im`` and ``o_index`` hold their
-       values between output points. Reading the RTL, ``o_re`` and ``o_im`` load a new value on
-       every flush advance, and ``o_index`` changes in an idle cycle after an output with
-       ``o_first``, because the output position then comes from the counter. No test checks these
-       outputs outside ``o_valid``, and no test of the claim was run.
    * - Clock period given to ABC
      - The flow reads the period for ABC only from ``set clk_period`` or a numeric ``-period``.
        ``syn/constraint.sdc`` and ``dv/fft/synth.sdc`` use ``set clock_period``, so ABC maps with a
@@ -260,8 +267,9 @@ Weaknesses and untested paths
      - Verilator has only two states, so the X checks of ``make gate-sim GATE_NETLIST=rtl`` cannot
        fail. They are meaningful only on the netlist in Icarus.
    * - Gate-level PPS edge
-     - The bench accepts a rise of ``o_pps`` within one cycle of the predicted edge, while the
-       specification fixes the cycle. ``PPS_EDGE`` is compared exactly.
+     - The bench now requires ``o_pps`` to rise in exactly the predicted cycle. That check was run on
+       the RTL (``make gate-sim GATE_NETLIST=rtl``, 5 of 5 pass), not on a netlist, because no
+       ``make gate-sim`` on a new netlist was run.
    * - Leak prediction after a long search
      - A long search measures every detected PRN again on a fresh capture, and every phase 1 cell has
        its own captures, so the strong PRN's code phase and a weak candidate's code phase refer to
