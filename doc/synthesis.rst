@@ -63,7 +63,9 @@ exactly at the limit.
 Constraints
 -----------
 
-``syn/constraint.sdc`` holds one clock and the port budgets. The same file is meant for layout.
+``syn/constraint.sdc`` holds one clock and the port budgets. The same file is meant for layout. The
+period is set as ``clk_period``, the name from which the flow takes the delay target of ABC, so ABC
+maps with ``-D 12219`` (picoseconds). ``dv/fft/synth.sdc`` sets it the same way.
 
 .. list-table::
    :header-rows: 1
@@ -119,12 +121,13 @@ at macro pins are expected at this stage.
 Measured figures
 ----------------
 
-The figures below come from one call of ``make synth`` on the shipped sources, run on 20 December
-2026 from 19:07 UTC. The flow's synthesis step took 1,167 s of wall time on 6 cores shared with
-other jobs, and the whole target 1,406 s.
+The figures below come from one call of ``make synth`` on the sources with the registered PPS
+refusal and the period set as ``clk_period``, started on 20 December 2026 at 23:08 UTC. The flow's
+synthesis step took 4,833 s of wall time on 2 cores (``taskset -c 6,7``) of a machine shared with
+other jobs at a load average of about 15, and the whole target 5,264 s.
 
-Cells by unit (local cells of every module under each top-level instance, macros excluded), summed
-from the per-module statistics in ``build/synth/synth_stat.txt``:
+Cells by unit (local cells of every module under each top-level instance, macros and macro wrappers
+excluded), summed from the per-module statistics in ``build/synth/synth_stat.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -135,13 +138,13 @@ from the per-module statistics in ``build/synth/synth_stat.txt``:
      - Flops
      - Cell area (mm²)
    * - ``u_acq`` (with both FFTs and the cross-correlation check)
-     - 203,074
+     - 203,153
      - 20,196
-     - 2.919
+     - 2.920
    * - ``u_corr``
-     - 138,404
+     - 138,560
      - 22,751
-     - 2.508
+     - 2.509
    * - ``u_loop``
      - 41,676
      - 6,086
@@ -151,9 +154,9 @@ from the per-module statistics in ``build/synth/synth_stat.txt``:
      - 2,231
      - 0.392
    * - ``u_time``
-     - 23,643
-     - 1,897
-     - 0.297
+     - 23,662
+     - 1,706
+     - 0.292
    * - ``u_csr``
      - 16,336
      - 3,038
@@ -167,16 +170,18 @@ from the per-module statistics in ``build/synth/synth_stat.txt``:
      - 1,037
      - 0.090
    * - Total
-     - 461,454
-     - 57,575
-     - 7.273
+     - 461,708
+     - 57,384
+     - 7.270
 
-The 31 SRAM macros add 4.103 mm², so the design takes 11.38 mm² before placement. The flow counts
-461,547 cells, which includes the 93 cells of the macro wrappers, against the area target of
+The 31 SRAM macros add 4.103 mm², so the design takes 11.37 mm² before placement. The flow counts
+461,801 cells, which includes the 93 cells of the macro wrappers, against the area target of
 520,000 cells. ``mrl_fe`` and ``mrl_fe_snap_ram`` are below the flow's keep size, so the cells of
-the snapshot read register are counted under ``mrl_top``. The run before the last area cuts gave
-563,766 cells and 67,320 flops, and an earlier run, before the twiddle tables, the loop channel
-state and the result table were reduced, gave 744,084 cells and 80,278 flops.
+the snapshot read register are counted under ``mrl_top``. The previous run, on the sources with the
+refusal decided in the completing cycle and ABC given no period, gave 461,547 cells and 57,575 flops,
+with 23,643 cells and 1,897 flops in ``u_time``. The run before the last area cuts gave 563,766 cells
+and 67,320 flops, and an earlier run, before the twiddle tables, the loop channel state and the
+result table were reduced, gave 744,084 cells and 80,278 flops.
 
 SRAM macros:
 
@@ -228,45 +233,43 @@ Slow corner timing:
      - As mapped
      - After ``repair_design -pre_placement``
    * - Worst setup slack
-     - −0.121 ns
-     - −0.266 ns
+     - 1.378 ns
+     - 1.397 ns
    * - Total negative setup slack
-     - −0.121 ns
-     - −0.266 ns
+     - 0
+     - 0
    * - Failing setup endpoints
-     - 1
-     - 1
+     - 0
+     - 0
    * - Setup endpoints under 1.222 ns
-     - 1
-     - 1
+     - 0
+     - 0
    * - Worst hold slack
      - −0.728 ns
      - −0.728 ns
    * - Instances
-     - 461,547
-     - 505,643
+     - 461,801
+     - 505,776
 
-After buffering, every setup endpoint but one has more than the 1.222 ns margin (10% of the
-period). Hold at the macro inputs fails by up to 0.728 ns before clock tree synthesis, as explained
-above, and is left to the hold repair of the layout.
+Setup is met at every endpoint with more than the 1.222 ns margin (10% of the period), both as mapped
+and after buffering. The worst endpoint after buffering is ``o_pslverr`` at 1.397 ns, reached from
+``u_acq.u_results/ffe_prn_r`` through the handover request check of ``u_ffe`` and the response
+multiplexer of ``u_csr``, which is the refusal of a ``HO_REQUEST`` write. The next endpoints are the
+start index registers of ``u_corr`` channel 1, at 2.12 ns. Hold at the macro inputs fails by up to
+0.728 ns before clock tree synthesis (1,425 endpoints as mapped), as explained above, and is left to
+the hold repair of the layout.
 
-Open timing issue
------------------
+PPS commit refusal
+------------------
 
-The one failing endpoint is ``o_pslverr``, reached from ``u_time.u_pps/pps_horizon_r`` (−0.266 ns
-after buffering). The commit check of a ``PPS_PERIOD_HI`` or ``PPS_OFFSET_HI`` write compares the
-new target with the guard horizon in the completing cycle and selects the refusal, which leaves
-through ``o_pslverr`` with no register. The earlier run gave −0.745 ns on the same path, so the
-figure moves with the mapping of the rest of the design.
-
-The cut was built and measured. The commit took two wait states, its refusal was judged in the
-second access cycle and registered, and the guard rule kept its completing cycle ``w``.
-``make synth-unit UNIT=mrl_time`` then gave 2.387 ns after buffering with no endpoint under
-1.222 ns, and a full ``make synth`` 1.485 ns on ``o_pslverr`` with no endpoint under the margin.
-That version is not shipped, because the k-induction of its PPS schedule proof and of the proof
-that the registered decisions equal the rules could not be decided (base cases to depth 8 passed,
-induction steps ran 20 to 35 minutes without a result with bitwuzla, yices and boolector and with
-``abc pdr``). The shipped time unit keeps its proven schedule and this endpoint.
+The previous full run missed the clock at one endpoint, ``o_pslverr`` reached from
+``u_time.u_pps/pps_horizon_r``, by 0.266 ns after buffering. ``make synth-unit UNIT=mrl_time`` on those
+sources shows that this path ran through the pulse end sum of the enable refusal, while the commit
+refusal, still decided in the completing cycle, was close behind. In the sources measured above a
+period or offset commit takes two wait states and its decision is registered in the second access
+cycle, and the enable refusal is judged one cycle ahead and registered, as the Time unit chapter
+describes. No endpoint of ``u_time`` is among the 20 worst after buffering, so each has at least
+2.12 ns. The unit figures before and after the change are in the Time unit chapter, section Timing.
 
 Loop engine alone
 -----------------

@@ -481,9 +481,13 @@ million cycles and 80 to 90 seconds of processor time.
 The five ``reg_`` rows come from a later run of ``make test-top BUILD_JOBS=2`` with the default
 seed and the bench already built, in which the 21 tests above passed again, in 358 seconds of
 processor time and 428 seconds of wall time. The four passing ``reg_`` tests also passed alone with
-seeds 1, 77 and 4242. ``reg_pps_commit_wait`` was first written for a commit of two wait states,
-which the design does not have, and failed with 4 errors. It now follows the APB table of the
-interface specification (one wait state).
+seeds 1, 77 and 4242. ``reg_pps_commit_wait`` times a commit by the APB table of the interface
+specification.
+
+When the PPS commit got its second wait state and its registered refusal, ``make test-top
+BUILD_JOBS=1`` with the default seed passed all 26 tests in 546 seconds of processor time for the
+simulation. In that run ``pps`` made 452 checks in 232,956 cycles and ``reg_pps_commit_wait`` 14
+checks in 36 cycles. The table above was not refreshed from it.
 
 Limits
 ======

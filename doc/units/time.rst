@@ -122,16 +122,52 @@ pushed to the event FIFO in ``mrl_csr`` together with any merge detected in the 
 Timing
 ------
 
-The longest paths are the commit check described above, the two sums of the next target (formed in
-parallel so the commit decision only selects between them) and the 64-bit epoch comparators that
-feed ``o_epoch`` into ``mrl_corr``. The index compared by the arm check is kept in a register one ahead
-of the sample counter, so no incrementer sits in front of that comparison.
+The longest paths are the judge of the second access cycle, the sums of the next target (formed in
+parallel so the commit decision only selects between them), the registered enable refusal and the
+64-bit epoch comparators that feed ``o_epoch`` into ``mrl_corr``. The index compared by the arm check
+is kept in a register one ahead of the sample counter, so no incrementer sits in front of that
+comparison.
 
 The read multiplexers of the three parts end at the read data register of ``mrl_csr``, so no path
-runs from a time register to ``o_prdata``. The commit refusal still leaves through ``o_pslverr``
-without a register. In the reduced synthesis run of the register read path (see Synthesis and
-timing) it is the worst endpoint, at 1.092 ns after buffering, which is under the 10% margin, and it
-is listed there with a suggested cut.
+runs from a time register to ``o_prdata``. The refusal of a PPS commit or enable leaves a flop and
+passes only the address decode of the port and the region select of ``mrl_csr`` on its way to
+``o_pslverr``. The epoch control refusal is still judged in the access cycle from the sample index
+and ``i_bb_valid``, as the zero wait states of that write require.
+
+``make synth-unit UNIT=mrl_time`` gives these figures at the slow corner. The ports of the unit get
+the budgets of chip ports, so paths from an input to an output have 4.887 ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Refusal in the completing cycle
+     - Registered refusal
+   * - Cells, every module of ``mrl_time``
+     - 23,748
+     - 24,127
+   * - Flops
+     - 1,980
+     - 1,789
+   * - Cell area
+     - 0.300 mm²
+     - 0.300 mm²
+   * - Worst setup slack, as mapped
+     - −0.235 ns
+     - 1.183 ns
+   * - Worst setup slack after buffering
+     - −0.505 ns (``u_pps/pps_horizon_r`` to ``o_reg_error``)
+     - 1.647 ns (``i_reg_addr`` to ``u_pps/commit_delta_r``)
+   * - Setup endpoints under 1.222 ns after buffering
+     - 55
+     - 0
+
+The first column is the unit as released, synthesized with the clock period not yet passed to ABC.
+Its failing path ran from the horizon register through the pulse end sum of the enable refusal, not
+through the commit check. After buffering, the worst path into ``o_reg_error`` of the second column
+starts at ``i_bb_valid`` (1.70 ns, the epoch control refusal), and no register of the commit judge
+is among the 20 worst endpoints.
 
 Proof
 -----
@@ -190,9 +226,9 @@ the solver does not have to add the cycle counter and the pulse count in every s
 proves that the port holds the commit through both wait states and that the commit is applied
 exactly when the port accepts the write.
 
-``formal/time/pps_schedule_reach.sby`` shows within 14 steps that an applied commit, a deferred
+``formal/time/pps_schedule_reach.sby`` shows within 16 steps that an applied commit, a deferred
 commit, a scheduled edge, a commit deferred with the margin exactly 0 and a commit applied with the
-smallest positive margin (one 2^-16 cycle) are reachable. ``formal/time/pps_edge_reach.sby`` defines
+smallest positive margin (one 2^-16 cycle) are reachable. The last one needs 14 steps. ``formal/time/pps_edge_reach.sby`` defines
 ``FORMAL_EDGE`` and shows with bitwuzla that an edge fires, which takes 22 steps after reset because
 the guard is at least 16 cycles.
 
