@@ -11,7 +11,7 @@ Structure
 
 The unit has a register port for the time region (0x100 to 0x17F). ``mrl_csr`` decodes the APB
 address and forwards accesses to the region on that port, so the time registers, their refusal
-rules and the PPS commit wait state all live next to the state they protect. The unit is split into
+rules and the PPS commit wait states all live next to the state they protect. The unit is split into
 four modules and a package.
 
 =================== ===============================================================================
@@ -33,7 +33,8 @@ Module              Contents
 writes to its own registers (``o_refused``), acts on the accepted write and read strobes that
 ``mrl_time`` forms (``i_write``, ``i_read``), and returns the read data of its own addresses and 0
 for every other address, so ``mrl_time`` merges the read data with an OR. ``mrl_time_pps`` also
-raises ``o_hold`` in the first access cycle of a commit, which is the one wait state of the region.
+raises ``o_hold`` in the first two access cycles of a commit, which are the wait states of the
+region.
 The cycle counter reaches the PPS and event parts as ``i_cycle``.
 
 Every holding register resets to 0 and is loaded only by a read of its ``_LO`` word, so a ``_HI``
@@ -85,9 +86,9 @@ the first access cycle, sets ``I`` to ``P + O``, spends the offset and starts a 
 on the comparator match therefore form ``T``, ``I``, ``O``, the span ``P + O`` and the pulse count
 of cycle ``w``, and the rule of the specification is applied to them: the commit applies when
 ``T > H`` and ``T + D > H``, with the horizon ``H = (w + G) * 2^16`` formed from the cycle counter
-plus one. Each margin test is one three-input addition after a multiplexer. A candidate that would
-fall below zero fails the margin test, so a large negative change is deferred rather than applied.
-The span ``P + O + D`` of cycle ``w`` is registered with the decision.
+plus one. The margin ``T + D - H`` is one three-input addition after a multiplexer. A candidate
+that would fall below zero fails the margin test, so a large negative change is deferred rather
+than applied. The span ``P + O + D`` of cycle ``w`` is registered with the decision.
 
 Cycle ``w`` applies the registered decision. An applied commit adds ``D`` to ``T`` and ``I``, and a
 deferred offset commit adds ``D`` to ``O``. A deferred commit that meets an edge in cycle ``w`` is
@@ -228,9 +229,9 @@ exactly when the port accepts the write.
 
 ``formal/time/pps_schedule_reach.sby`` shows within 16 steps that an applied commit, a deferred
 commit, a scheduled edge, a commit deferred with the margin exactly 0 and a commit applied with the
-smallest positive margin (one 2^-16 cycle) are reachable. The last one needs 14 steps. ``formal/time/pps_edge_reach.sby`` defines
-``FORMAL_EDGE`` and shows with bitwuzla that an edge fires, which takes 22 steps after reset because
-the guard is at least 16 cycles.
+smallest positive margin (one 2^-16 cycle) are reachable. The last one needs 14 steps.
+``formal/time/pps_edge_reach.sby`` defines ``FORMAL_EDGE`` and shows with bitwuzla that an edge
+fires, which takes 22 steps after reset because the guard is at least 16 cycles.
 
 The proof found one fault, since fixed: a period commit was checked only as ``P + O``, so with a
 positive offset pending a period below the width plus the guard was accepted, and the interval after

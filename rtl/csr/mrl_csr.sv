@@ -707,22 +707,9 @@ module mrl_csr
   endproperty
   assert property (p_ready_in_access);
 
-  // Count the wait states of a write
-  logic [1:0] write_waits_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_waits_r <= '0;
-    end else if (i_psel && i_penable && i_pwrite && !o_pready) begin
-      write_waits_r <= write_waits_r + 1'b1;
-    end else begin
-      write_waits_r <= '0;
-    end
-  end
-
   property p_write_wait;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_psel && i_penable && i_pwrite |-> write_waits_r <= 2'd2;
+      i_psel && i_penable && i_pwrite && !o_pready ##1 !o_pready |=> o_pready;
   endproperty
   assert property (p_write_wait);
 
