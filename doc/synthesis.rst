@@ -251,8 +251,8 @@ Slow corner timing:
      - 461,801
      - 505,776
 
-Setup is met at every endpoint with more than the 1.222 ns margin (10% of the period), both as mapped
-and after buffering. The worst endpoint after buffering is ``o_pslverr`` at 1.397 ns, reached from
+Every setup endpoint has more than the 1.222 ns margin (10% of the period), both as mapped and
+after buffering. The worst endpoint after buffering is ``o_pslverr`` at 1.397 ns, reached from
 ``u_acq.u_results/ffe_prn_r`` through the handover request check of ``u_ffe`` and the response
 multiplexer of ``u_csr``, which is the refusal of a ``HO_REQUEST`` write. The next endpoints are the
 start index registers of ``u_corr`` channel 1, at 2.12 ns. Hold at the macro inputs fails by up to
@@ -264,8 +264,8 @@ PPS commit refusal
 
 The previous full run missed the clock at one endpoint, ``o_pslverr`` reached from
 ``u_time.u_pps/pps_horizon_r``, by 0.266 ns after buffering. ``make synth-unit UNIT=mrl_time`` on those
-sources shows that this path ran through the pulse end sum of the enable refusal, while the commit
-refusal, still decided in the completing cycle, was close behind. In the sources measured above a
+sources shows that this path ran through the pulse end sum of the enable refusal. The commit
+refusal was also decided in its completing cycle then. In the sources measured above a
 period or offset commit takes two wait states and its decision is registered in the second access
 cycle, and the enable refusal is judged one cycle ahead and registered, as the Time unit chapter
 describes. No endpoint of ``u_time`` is among the 20 worst after buffering, so each has at least
