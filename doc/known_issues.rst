@@ -90,14 +90,11 @@ Missed or unmeasured targets
        32 PRNs detected is not measured. The figures are from ``make test-acq`` at seed 1. A run of this test alone gives slightly different ones,
        because the capture start index depends on the tests before it.
    * - Timing at 81.84 MHz, slow corner
-     - Missed at one endpoint after a second attempt. ``make synth`` on the shipped sources gives
-       −0.266 ns after pre-placement buffering from ``u_time.u_pps/pps_horizon_r`` to ``o_pslverr``,
-       the refusal of a PPS commit decided in its completing cycle (−0.745 ns in the run before the
-       last area cuts). Every other endpoint has more than 1.222 ns. The best figure came from a
-       time unit that judged the commit over two wait states and registered the refusal: 1.485 ns
-       on that path in a full ``make synth``, with no endpoint under the margin. It is not shipped,
-       because its PPS schedule proofs could not be decided (Synthesis and timing, Open timing
-       issue). No placed timing of the whole design exists.
+     - Met before placement. ``make synth`` with the PPS commit judged over two wait states and its
+       refusal registered gives 1.397 ns of worst setup slack after pre-placement buffering and no
+       endpoint under the 1.222 ns margin. That run used the sources of that change, before this
+       release's file splits and lock reset values were merged, and was not repeated on the merged
+       sources. No placed timing of the whole design meets setup (``pnr.mrl_top``).
    * - Area
      - Met. ``make synth`` gives 461,547 cells and 57,575 flops against the target of 520,000 cells,
        with the flow's default ``SYNTH_MEMORY_MAX_BITS`` and no flop array over 4,096 bits.
