@@ -130,17 +130,18 @@ figure. The known issues list every missed target and open weakness. The figures
 | Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on the `make synth` netlist, 1,265 cycles in 191 s | `make gate-sim` |
 | Layout, unit by unit and whole | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup met, hold −0.122 ns at the slow corner (listed); `mrl_loop` through global route with setup and hold met at both corners (0.035 ns slow setup); `mrl_fft` through clock tree synthesis with both met; the whole design placed, −5.737 ns setup at the slow corner after placement (listed); other units not laid out | `make pnr` |
 
-The test, formal, mutant and CI figures come from one run of `taskset -c 0,1 bash .ci/run` from a
-clean clone of the shipped sources, before the last documentation changes, on a machine that
-other jobs loaded at the same time. The synthesis and gate-level figures come from one
-`make synth` and one `make gate-sim` on the same sources. The layout figures come from `make pnr`
-runs on the same day: `mrl_loop` and `mrl_fft` on the shipped sources, `mrl_fe` on the sources
-with its read data register, and the whole design on the sources before the last area cuts, with
-runs stopped at the stage named when this table was written (see the layout document, Later runs).
-The coverage figure comes from one `make coverage` run on an earlier state, before the loss-of-lock
-test, the registered handover port, the candidate-cell check and the area cuts of this release. The
-statistical acquisition figures come from `make test-acq-stats` before the candidate-cell check,
-which those tests leave off.
+The formal, test-suite, mutant and CI rows above come from one run of `taskset -c 0,1 bash .ci/run`
+on the previous release's sources (20 December 2026) and were not measured again on this release;
+this release adds the time-transfer core's benches, proofs and ten mutant rows, the new top-level
+tests and the split PPS proofs, and removes the simulation of mutant row 13. The synthesis figure
+comes from `make synth` on the sources of the registered PPS refusal. The gate-level figure comes
+from the previous release's netlist. The layout figures come from `make pnr` runs of the previous
+release (see the layout document, Later runs) and one whole-design run of this release stopped
+after global placement (listed in the known issues). The coverage figure comes from one
+`make coverage` run on an earlier state, before the loss-of-lock test, the registered handover
+port, the candidate-cell check and the area cuts of the previous release. The statistical
+acquisition figures come from `make test-acq-stats` before the candidate-cell check, which those
+tests leave off.
 
 ## Time-transfer and servo core
 
