@@ -122,16 +122,16 @@ figure. The known issues list every missed target and open weakness. The figures
 | FFT against NumPy, 2,048 points | within the derived bound | worst 1.93 LSB (bound 14.52), RMS 0.49 LSB (bound 1.08) (`fft.n2048_random`) | `make test` |
 | End to end, 5 satellites, 60 ms of signal | detection, handover, tracking, bit sync, data bits | all found, handover errors within 5.4 Hz, data bits scored (`e2e.cold_start`) | `make test` |
 | Line and branch coverage of the RTL | 90% | lines 98.14%, branches 95.92% with 3 listed exclusions (93.61% and 91.02% without), 22 of 22 cover points hit | `make coverage` |
-| Formal proofs | pass | 14 SymbiYosys jobs pass in 526 s on 2 cores (k-induction proofs, reachability covers, the PPS proof reaching an edge, and the equivalence miters of mutants 7 and 19) | `make formal` |
-| Test suite | all pass | 119 passed, 0 failed, with 2 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`) | `make test` |
+| Formal proofs | pass | 29 SymbiYosys jobs pass on this release's sources: the baseband's proofs with the PPS commit split into decision, stage and schedule lemmas, the core's handshake, timestamp FIFO and time-of-day step and sums, and the equivalence miters of mutants 7, 13 and 19 | `make formal` |
+| Test suite | all pass | 206 passed, 0 failed, with 2 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`), in a 6-core run of `.ci/run` on this release before two DDMTD period checks of the core's bench were restored to their first limits; those two now fail and are listed (`tts.helper_mismatch`, `tts.dmtd_sweep`) | `make test` |
 | Planted faults (30 mutants) | every one killed, at most two waived | 26 killed, 3 proven equivalent by `make formal` (rows 7, 13 and 19, row 19 at a reduced FFT size, listed), 1 waived as equivalent (row 17) | `make mutants` |
 | CI on 2 cores | aim of half an hour | 3,307 s (55 minutes), over the aim and inside CI's 60-minute budget for 2 cores, exit 0: lint 11 s, elab 11 s, test 1,101 s, formal 526 s, mutants 1,653 s | `taskset -c 0,1 bash .ci/run` |
 | Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 461,708 cells, 57,384 flops, 31 SRAM macros, 11.37 mm²; setup met after pre-placement buffering, worst 1.397 ns at `o_pslverr`, no endpoint under the 1.222 ns margin, with the PPS commit judged over two wait states and its refusal registered (run on the sources of that change, before this release's file splits and lock defaults) | `make synth` |
 | Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on the `make synth` netlist, 1,265 cycles in 191 s | `make gate-sim` |
 | Layout, unit by unit and whole | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup met, hold −0.122 ns at the slow corner (listed); `mrl_loop` through global route with setup and hold met at both corners (0.035 ns slow setup); `mrl_fft` through clock tree synthesis with both met; the whole design placed, −5.737 ns setup at the slow corner after placement (listed); other units not laid out | `make pnr` |
 
-The formal, test-suite, mutant and CI rows above come from one run of `taskset -c 0,1 bash .ci/run`
-on the previous release's sources (20 December 2026) and were not measured again on this release;
+The mutant and CI rows above come from one run of `taskset -c 0,1 bash .ci/run` on the previous
+release's sources (20 December 2026) and were not measured again on this release;
 this release adds the time-transfer core's benches, proofs and ten mutant rows, the new top-level
 tests and the split PPS proofs, and removes the simulation of mutant row 13. The synthesis figure
 comes from `make synth` on the sources of the registered PPS refusal. The gate-level figure comes
