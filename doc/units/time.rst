@@ -220,12 +220,16 @@ counter and the target stay below 2^60 cycles, which is more than 400 years at 8
 The lemma jobs assume nothing but the port rules and the range of the counter and the target. The
 schedule job takes the lemmas as assumptions, because their own jobs prove them, and the pulse job
 takes the lemmas and the schedule properties the same way. No job assumes a property that depends
-on its own, so the chain is sound. With every lemma asserted again in the schedule job, and with the
-schedule and pulse properties in one job, the induction had not finished after 10 minutes. The pulse
+on its own, so the chain is sound. Trial runs with every lemma asserted again in the schedule job,
+and with the schedule and pulse properties in one job, had not finished after 10 minutes. The pulse
 job keeps the last cycle of a pulse in a register of the proof, loaded when the comparator fires, so
 the solver does not have to add the cycle counter and the pulse count in every step. Every job also
 proves that the port holds the commit through both wait states and that the commit is applied
 exactly when the port accepts the write.
+
+In a ``make formal`` run of 21 December 2026 on an 8-core machine shared with other jobs, the nine
+time jobs took 6 s (``pps_stage_delta``, ``pps_stage_target``) to 62 s (``pps_pulse``) each, except
+``pps_edge_reach`` with 185 s, and the target passed all 20 jobs in 830 s.
 
 ``formal/time/pps_schedule_reach.sby`` shows within 16 steps that an applied commit, a deferred
 commit, a scheduled edge, a commit deferred with the margin exactly 0 and a commit applied with the
