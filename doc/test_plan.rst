@@ -485,7 +485,7 @@ seeds 1, 77 and 4242. ``reg_pps_commit_wait`` times a commit by the APB table of
 specification.
 
 When the PPS commit got its second wait state and its registered refusal, ``make test-top
-BUILD_JOBS=1`` with the default seed passed all 26 tests in 546 seconds of processor time for the
+BUILD_JOBS=1`` with the default seed passed all 26 tests in 507 seconds of processor time for the
 simulation. In that run ``pps`` made 452 checks in 232,956 cycles and ``reg_pps_commit_wait`` 14
 checks in 36 cycles. The table above was not refreshed from it.
 
