@@ -96,7 +96,7 @@ Missed or unmeasured targets
        release's file splits and lock reset values were merged, and was not repeated on the merged
        sources. No placed timing of the whole design meets setup (``pnr.mrl_top``).
    * - Area
-     - Met. ``make synth`` gives 461,547 cells and 57,575 flops against the target of 520,000 cells,
+     - Met. ``make synth`` gives 461,801 cells and 57,384 flops against the target of 520,000 cells,
        with the flow's default ``SYNTH_MEMORY_MAX_BITS`` and no flop array over 4,096 bits.
    * - ``pnr.mrl_fe``
      - ``make pnr UNIT=mrl_fe`` on 20 December 2026, with the read data register, routed with no
@@ -177,6 +177,16 @@ Weaknesses and untested paths
 
    * - Item
      - Reason
+   * - PPS commit inside a pulse
+     - The design refuses a period or offset commit that would put an edge inside a running pulse by a
+       rule about two cycles stricter than the specification's, and it applies the rule to the
+       running schedule's own pulse too. A formal cover outside the repository found a commit that
+       the specification accepts and the design refuses (an offset commit in the edge cycle of a
+       1 s schedule whose new edge falls 18 cycles after the pulse ends). No test covers it.
+   * - PPS proofs by lemmas
+     - ``pps_schedule`` assumes the commit lemmas, which their own jobs prove, and ``pps_pulse``
+       assumes the lemmas and the schedule properties. One job asserting everything did not finish in
+       10 minutes.
    * - Lock reset settings
      - The reset values of ``LOOP_LOCK_CONFIG``, ``LOOP_CN0_CONFIG`` and ``LOOP_LOSE_CONFIG`` are
        derived for the 1 ms reset profile (declare at 35 dB-Hz, lose 6 dB lower, windows of 20 dumps).
@@ -255,11 +265,6 @@ Weaknesses and untested paths
        minutes of ABC ``pdr`` on a loaded machine. The direction tag reaches the data only through
        the sign choices of the rotation and of the twiddle, so the result is expected to hold at
        every size, but the two instances in ``mrl_acq`` (L = 11, 16 bits) are not proven.
-   * - Clock period given to ABC
-     - The flow reads the period for ABC only from ``set clk_period`` or a numeric ``-period``.
-       ``syn/constraint.sdc`` and ``dv/fft/synth.sdc`` use ``set clock_period``, so ABC maps with a
-       period of 0. A trial on one twiddle multiplier datapath with the period given gave the same
-       cell count. The full design was not tried.
    * - Gate-level bench on the RTL
      - Verilator has only two states, so the X checks of ``make gate-sim GATE_NETLIST=rtl`` cannot
        fail. They are meaningful only on the netlist in Icarus.
