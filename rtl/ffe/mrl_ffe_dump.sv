@@ -209,9 +209,9 @@ module mrl_ffe_dump
     pick_valid = 1'b0;
     pick = '0;
     for (int offset = NUM_CHANNELS - 1; offset >= 0; offset--) begin
-      if (i_mbox_acquire[CHANNEL_W'(int'(next_r)+offset)]) begin
+      if (i_mbox_acquire[next_r+channel_t'(offset)]) begin
         pick_valid = 1'b1;
-        pick = CHANNEL_W'(int'(next_r) + offset);
+        pick = next_r + channel_t'(offset);
       end
     end
   end
