@@ -349,7 +349,8 @@ shorter pulse can be missed.
 
 Events closer than 64 cycles are merged. An event with stamp ``s`` opens an entry. Every event with a
 stamp from ``s + 1`` to ``s + 63`` increments the entry's ``MERGED`` field (saturating at 255) and
-``EVENT_MERGED``, and adds no entry. The entry is written into the event FIFO at the end of cycle
+``EVENT_MERGED``, and adds no entry. ``EVENT_MERGED`` counts a merged event with stamp ``m`` from
+cycle ``m + 3``. The entry is written into the event FIFO at the end of cycle
 ``s + 65``, so it can be popped from cycle ``s + 66``. An event with stamp ``s + 64`` or later opens
 the next entry. When the FIFO is full, the entry is dropped, ``EVENT_DROPPED`` is incremented and
 ``INT_STATUS.EVENT_OVERFLOW`` is set. Otherwise ``INT_STATUS.EVENT`` is set.
@@ -369,9 +370,10 @@ Offset Name              Access Reset Description
 The event FIFO holds 8 entries. A read of ``EVENT_POP`` removes the oldest entry and loads its stamp
 into ``EVENT_STAMP_LO`` and ``EVENT_STAMP_HI``. A pop of an empty FIFO returns 0 (``VALID`` clear),
 leaves the stamp registers unchanged, and changes nothing else. ``FLUSH`` empties the FIFO in the
-access cycle. An entry written in the same cycle as a flush is kept. Whether the FIFO is full is judged
-on its level at the start of the cycle, so a pop in the cycle an entry arrives does not make room for
-it. ``EVENT_LEVEL`` and the ``EVENT_LEVEL`` interrupt use the same level.
+access cycle. An entry that arrives in the cycle of a flush is kept, unless the FIFO was full at the
+start of that cycle, in which case it is dropped and counted like any other. Whether the FIFO is
+full is judged on its level at the start of the cycle, so a pop in the cycle an entry arrives does
+not make room for it. ``EVENT_LEVEL`` and the ``EVENT_LEVEL`` interrupt use the same level.
 
 1PPS
 ====
@@ -566,7 +568,8 @@ Where two requests meet on one register or resource, the outcome is as follows.
 * A measurement pop and a record write in the same cycle: both happen. The record's words become
   visible only after its last word.
 * A flush and a record copy: the flush waits for the record's last word and discards the record.
-* An event entry written in the cycle of an event flush: the entry is kept.
+* An event entry arriving in the cycle of an event flush: the entry is kept, unless the FIFO was full
+  at the start of the cycle, in which case it is dropped.
 * A write of ``BIT_FIFO_DROPPED`` in the cycle a data bit is dropped: the count restarts at 1.
 * An event entry arriving at a full FIFO in the cycle of a pop: the entry is dropped.
 * A firmware command and the handover unit on one channel: while a handover is in progress on the

@@ -107,7 +107,7 @@ Bits    Field           Description
 ======= =============== ==================================================================
 
 The register is driven by ``o_status``. Bits 1 to 3 and ``detected_count`` are cleared when a
-search starts.
+search starts. ``prn`` and ``bin`` are undefined while no cell is in progress.
 
 Result window
 -------------
