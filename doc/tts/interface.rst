@@ -73,7 +73,7 @@ acknowledge handshake, which holds its data stable, so a DDMTD result crosses wh
 Cycles of ``i_clk`` are numbered ``c``. "Cycle ``c``" is the time between two rising edges of
 ``i_clk``. A register written by an APB access that completes in cycle ``c`` holds its new value from
 cycle ``c + 1``. An input is high in cycle ``c`` when it is sampled high at the edge that ends cycle
-``c``.
+``c``. The core reset ends in cycle r0, the first cycle in which ``i_rst_n`` is high.
 
 A reset of one domain alone has these effects.
 
@@ -194,8 +194,9 @@ the nanoseconds carry into the seconds at the second length S (``TOD_SECOND``, 1
 * if v ≥ S·2^32, then T(c+1).ns·2^32 + T(c+1).frac = v − S·2^32 and T(c+1).sec = T(c).sec + 1
   (a carry), else T(c+1) takes v and the same seconds.
 
-The addend is a register. It is loaded at the end of every cycle from the values held in that
-cycle, so a register write that completes in cycle ``c`` first changes A(c+2):
+The addend is a register. It resets to 0, so A(r0) = 0 and T(r0+1) = T(r0). It is loaded at the
+end of every cycle from the values held in that cycle, so a register write that completes in cycle
+``c`` first changes A(c+2):
 
 * A(c+1) = I + R + Rs + s(c), where I = {``TOD_INCR_NS``, ``TOD_INCR_FRAC``}, R = ``TOD_RATE``
   (signed), Rs = the servo output when the servo runs with the rate actuator, else 0, and s(c) is
@@ -241,8 +242,9 @@ PPS output
 
 ``o_pps`` rises in the first cycle at or after each second boundary: in cycle ``c`` when T(c) came
 from T(c−1) through a carry of the addition above, ``PPS_CTRL.ENABLE`` was 1 in cycle ``c − 1`` and
-``o_pps`` was low in cycle ``c − 1``. It then stays high for exactly ``PPS_WIDTH`` cycles, whatever
-a set, step, slew or an enable change does in the meantime. These rules cover the special cases:
+``o_pps`` was low in cycle ``c − 1``. It then stays high for exactly ``PPS_WIDTH`` cycles, taking
+the width held in cycle ``c − 1``, whatever a set, step, slew, width write or an enable change does
+in the meantime. These rules cover the special cases:
 
 * A set or a step never makes an edge, even when it moves T across a second boundary. The next edge
   comes at the next carry.
@@ -511,8 +513,8 @@ write of ``PULSE_CORR`` completes in that cycle, which is then kept for the foll
 Every pulse is stamped, goes to the servo and raises ``PULSE_IN``, whether or not ``TS_CTRL.PULSE``
 is set, which only decides the FIFO entry. Pulse stamps have their fine flag set.
 
-After the core reset ends in cycle r0 (the first cycle with ``i_rst_n`` high), a receive mark with
-x − 2 < r0 + 4 and a pulse whose first high sample is in a cycle before r0 + 4 are ignored.
+After the core reset ends in cycle r0, a receive mark with x − 2 < r0 + 4 and a pulse whose first
+high sample is in a cycle before r0 + 4 are ignored.
 
 FIFO and sequence numbers
 -------------------------
