@@ -84,10 +84,11 @@ core       Every core register, counter, FIFO, the servo and the time of day tak
            ``o_pready``, ``o_pps``, ``o_irq``, ``o_dco_valid`` and ``o_tod_valid`` are low while it is
            asserted, so no APB transfer completes. ``DMTD_CTRL.ENABLE`` resets to 0, which stops the
            helper domain within a few helper cycles. A DDMTD result in flight is dropped whole.
-helper     The DDMTD samplers, deglitchers, counters and averages restart. The core sees the lost flag
-           (``DMTD_STATUS.LOST_REF`` and ``LOST_LOCAL``) while the reset lasts and until both beats
-           have edges again, and no result is sent. A result in flight is dropped whole or delivered
-           whole, never twice.
+helper     The DDMTD samplers, deglitchers, counters and averages restart. The beats restart as at
+           enable, so the first rising edge of each beat after the reset is counted. The core sees
+           the lost flag (``DMTD_STATUS.LOST_REF`` and ``LOST_LOCAL``) while the reset lasts and
+           until both beats have edges again, and no result is sent. A result in flight is dropped
+           whole or delivered whole, never twice.
 reference  Receive marks are ignored while the reset is asserted and for 10 reference cycles after it
            ends. The reset itself never makes a receive stamp, and a mark before it is stamped.
 ========== ==========================================================================================
@@ -371,13 +372,13 @@ outside N − N/4 to N + N/2 it sets ``LOCAL_RANGE``, which is status only, and 
 Both flags read 0 from the cycle in which ``ENABLE`` is 0 until the next run has started.
 
 A beat with no rising edge for 2N helper cycles (since its last edge, or since enable) is lost. While
-either beat is lost no result is sent and the lost flag is high. The first rising edge of a beat after
-it was lost is ignored, because a clock that stopped low and starts again makes a rising step
-anywhere in the beat. The flag falls when both beats have had a counted edge again, so a stopped
-clock is back within two beats of its restart. The lost flag reads 1 from the cycle in which
-``ENABLE`` is 0 until the next run has started. Each rise of the flag while ``ENABLE`` is 1 counts in
-``DMTD_LOST_COUNT`` and raises ``REF_LOST``, so a loss or a helper reset during a run counts, and a
-disable, a core reset or the start of a run does not.
+either beat is lost no result is sent and the lost flag is high. Only a rising edge that ends a
+silence of 2N helper cycles after a counted edge is ignored, because a clock that stopped low and
+starts again makes a rising step anywhere in the beat. The flag falls when both beats have had a
+counted edge again, so a stopped clock is back within two beats of its restart. The lost flag reads 1
+from the cycle in which ``ENABLE`` is 0 until the next run has started. Each rise of the flag while
+``ENABLE`` is 1 counts in ``DMTD_LOST_COUNT`` and raises ``REF_LOST``, so a loss or a helper reset
+during a run counts, and a disable, a core reset or the start of a run does not.
 
 Results
 -------
@@ -399,6 +400,10 @@ local_period   18    local beat period in helper cycles
 mismatch       1     helper-ratio mismatch flag after this edge
 local_range    1     local period out of range
 ============== ===== ==========================================================================
+
+``ref_period`` and ``local_period`` take account of every edge declared up to 4 helper cycles after
+the result's reference edge, and ``mismatch`` and ``local_range`` of every edge declared up to 3
+helper cycles after it.
 
 A result that is formed while the previous one still waits for the handshake replaces it, and its
 ``seq`` shows the gap. This happens only when reference edges come faster than the handshake, which
