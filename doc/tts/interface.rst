@@ -659,7 +659,7 @@ DDMTD       the lost or mismatch level from the DDMTD, or no result for ``SERVO_
             cycles
 pulse       no pulse stamp for ``SERVO_PULSE_TIMEOUT`` cycles since the last one or the start,
             which also raises ``PULSE_MISSING`` once per gap, with the first cycle of the
-            fault as its event
+            fault as its event, in every state and whichever source is selected
 firmware    no error write for ``SERVO_FW_TIMEOUT`` cycles since the last one or the start
 =========== ================================================================================
 
@@ -670,9 +670,10 @@ accepted write of ``SERVO_FW_ERROR_HI``, counted in the cycle after the write. A
 clears its own source's timeout, and it is good when the source has no other fault. A fault present
 in a cycle moves the state in the next.
 
-A fault of a source that is not selected is shown in ``SERVO_STATE`` and changes nothing else. Every
-state change raises ``SERVO_STATE``. Entering and leaving LOCKED raise ``LOCK_GAINED`` and
-``LOCK_LOST``, entering and leaving HOLDOVER raise ``HOLD_ENTERED`` and ``HOLD_LEFT``.
+Apart from ``PULSE_MISSING``, a fault of a source that is not selected is shown in ``SERVO_STATE``
+and changes nothing else. Every state change raises ``SERVO_STATE``. Entering and leaving LOCKED
+raise ``LOCK_GAINED`` and ``LOCK_LOST``, entering and leaving HOLDOVER raise ``HOLD_ENTERED`` and
+``HOLD_LEFT``.
 
 Step
 ----
