@@ -387,12 +387,6 @@ Weaknesses and untested paths
        first run against the design, to a bound of one beat's drift, because a result is up to one
        beat old when it is read. This is a change of the bench's reference, not of a figure of the
        specification.
-   * - ``SERVO_STATE`` after reset
-     - The register table gives a reset value of 0, but ``SERVO_STATE.DMTD_FAULT`` (bit 8) reads 1
-       after reset, because the DDMTD is disabled and its fault is shown for every source.
-       ``tts.reg_reset`` masks the fault bits. The specification does not state the reset value of
-       the addend (the design resets it to 0, so T stays 0 in the first cycle after reset) or which
-       cycle's ``PPS_WIDTH`` an edge takes.
    * - Receive marks in the first cycles after a core reset
      - The rule that a receive or pulse mark in the first 4 cycles after the core reset is ignored
        cannot be seen at the pins, because ``TS_CTRL`` resets with those sources off, so the top-level

@@ -701,7 +701,7 @@ Offset Name                   Access Reset        Description
                                                   ``RUN``, bit 5 ``HOLD``, bit 6 ``STEP``. A write that
                                                   changes ``SOURCE`` or ``ACTUATOR`` while the state is
                                                   not IDLE is refused
-0x304  SERVO_STATE            R      0            Bits 1:0 state (0 IDLE, 1 TRACK, 2 LOCKED, 3
+0x304  SERVO_STATE            R      0x100        Bits 1:0 state (0 IDLE, 1 TRACK, 2 LOCKED, 3
                                                   HOLDOVER), bit 8 ``DMTD_FAULT``, bit 9
                                                   ``PULSE_FAULT``, bit 10 ``FW_FAULT``, bit 11
                                                   ``STEP_RANGE``, bit 12 ``STEP_USED``

@@ -25,7 +25,6 @@ endtask
 // Reset values of every register
 task test_reg_reset();
   bit [31:0] value;
-  bit [31:0] mask;
   bring_up();
   check(vif.tod_valid === 1'b0 && vif.pps === 1'b0 && vif.irq === 1'b0, "outputs after reset");
   check(vif.dco_word === 24'h0, $sformatf(
@@ -33,10 +32,7 @@ task test_reg_reset();
   foreach (REG_TABLE[i]) begin
     fw.get(REG_TABLE[i].address, value);
     if (model.knows(REG_TABLE[i].address)) continue;
-
-    // The fault bits of SERVO_STATE are live levels, so only the state field is held to 0
-    mask = REG_TABLE[i].address == SERVO_STATE ? 32'hFFFF_F8FF : 32'hFFFF_FFFF;
-    check((value & mask) == (REG_TABLE[i].reset & mask), $sformatf(
+    check(value == REG_TABLE[i].reset, $sformatf(
           "%s reads 0x%08h after reset, expected 0x%08h",
           reg_name(
               REG_TABLE[i].address
