@@ -73,7 +73,7 @@ acknowledge handshake, which holds its data stable, so a DDMTD result crosses wh
 Cycles of ``i_clk`` are numbered ``c``. "Cycle ``c``" is the time between two rising edges of
 ``i_clk``. A register written by an APB access that completes in cycle ``c`` holds its new value from
 cycle ``c + 1``. An input is high in cycle ``c`` when it is sampled high at the edge that ends cycle
-``c``.
+``c``. The core reset ends in cycle r0, the first cycle in which ``i_rst_n`` is high.
 
 A reset of one domain alone has these effects.
 
@@ -84,10 +84,11 @@ core       Every core register, counter, FIFO, the servo and the time of day tak
            ``o_pready``, ``o_pps``, ``o_irq``, ``o_dco_valid`` and ``o_tod_valid`` are low while it is
            asserted, so no APB transfer completes. ``DMTD_CTRL.ENABLE`` resets to 0, which stops the
            helper domain within a few helper cycles. A DDMTD result in flight is dropped whole.
-helper     The DDMTD samplers, deglitchers, counters and averages restart. The core sees the lost flag
-           (``DMTD_STATUS.LOST_REF`` and ``LOST_LOCAL``) while the reset lasts and until both beats
-           have edges again, and no result is sent. A result in flight is dropped whole or delivered
-           whole, never twice.
+helper     The DDMTD samplers, deglitchers, counters and averages restart. The beats restart as at
+           enable, so the first rising edge of each beat after the reset is counted. The core sees
+           the lost flag (``DMTD_STATUS.LOST_REF`` and ``LOST_LOCAL``) while the reset lasts and
+           until both beats have edges again, and no result is sent. A result in flight is dropped
+           whole or delivered whole, never twice.
 reference  Receive marks are ignored while the reset is asserted and for 10 reference cycles after it
            ends. The reset itself never makes a receive stamp, and a mark before it is stamped.
 ========== ==========================================================================================
@@ -194,8 +195,9 @@ the nanoseconds carry into the seconds at the second length S (``TOD_SECOND``, 1
 * if v ≥ S·2^32, then T(c+1).ns·2^32 + T(c+1).frac = v − S·2^32 and T(c+1).sec = T(c).sec + 1
   (a carry), else T(c+1) takes v and the same seconds.
 
-The addend is a register. It is loaded at the end of every cycle from the values held in that
-cycle, so a register write that completes in cycle ``c`` first changes A(c+2):
+The addend is a register. It resets to 0, so A(r0) = 0 and T(r0+1) = T(r0). It is loaded at the
+end of every cycle from the values held in that cycle, so a register write that completes in cycle
+``c`` first changes A(c+2):
 
 * A(c+1) = I + R + Rs + s(c), where I = {``TOD_INCR_NS``, ``TOD_INCR_FRAC``}, R = ``TOD_RATE``
   (signed), Rs = the servo output when the servo runs with the rate actuator, else 0, and s(c) is
@@ -241,8 +243,9 @@ PPS output
 
 ``o_pps`` rises in the first cycle at or after each second boundary: in cycle ``c`` when T(c) came
 from T(c−1) through a carry of the addition above, ``PPS_CTRL.ENABLE`` was 1 in cycle ``c − 1`` and
-``o_pps`` was low in cycle ``c − 1``. It then stays high for exactly ``PPS_WIDTH`` cycles, whatever
-a set, step, slew or an enable change does in the meantime. These rules cover the special cases:
+``o_pps`` was low in cycle ``c − 1``. It then stays high for exactly ``PPS_WIDTH`` cycles, taking
+the width held in cycle ``c − 1``, whatever a set, step, slew, width write or an enable change does
+in the meantime. These rules cover the special cases:
 
 * A set or a step never makes an edge, even when it moves T across a second boundary. The next edge
   comes at the next carry.
@@ -369,13 +372,13 @@ outside N − N/4 to N + N/2 it sets ``LOCAL_RANGE``, which is status only, and 
 Both flags read 0 from the cycle in which ``ENABLE`` is 0 until the next run has started.
 
 A beat with no rising edge for 2N helper cycles (since its last edge, or since enable) is lost. While
-either beat is lost no result is sent and the lost flag is high. The first rising edge of a beat after
-it was lost is ignored, because a clock that stopped low and starts again makes a rising step
-anywhere in the beat. The flag falls when both beats have had a counted edge again, so a stopped
-clock is back within two beats of its restart. The lost flag reads 1 from the cycle in which
-``ENABLE`` is 0 until the next run has started. Each rise of the flag while ``ENABLE`` is 1 counts in
-``DMTD_LOST_COUNT`` and raises ``REF_LOST``, so a loss or a helper reset during a run counts, and a
-disable, a core reset or the start of a run does not.
+either beat is lost no result is sent and the lost flag is high. Only a rising edge that ends a
+silence of 2N helper cycles after a counted edge is ignored, because a clock that stopped low and
+starts again makes a rising step anywhere in the beat. The flag falls when both beats have had a
+counted edge again, so a stopped clock is back within two beats of its restart. The lost flag reads 1
+from the cycle in which ``ENABLE`` is 0 until the next run has started. Each rise of the flag while
+``ENABLE`` is 1 counts in ``DMTD_LOST_COUNT`` and raises ``REF_LOST``, so a loss or a helper reset
+during a run counts, and a disable, a core reset or the start of a run does not.
 
 Results
 -------
@@ -397,6 +400,10 @@ local_period   18    local beat period in helper cycles
 mismatch       1     helper-ratio mismatch flag after this edge
 local_range    1     local period out of range
 ============== ===== ==========================================================================
+
+``ref_period`` and ``local_period`` take account of every edge declared up to 4 helper cycles after
+the result's reference edge, and ``mismatch`` and ``local_range`` of every edge declared up to 3
+helper cycles after it.
 
 A result that is formed while the previous one still waits for the handshake replaces it, and its
 ``seq`` shows the gap. This happens only when reference edges come faster than the handshake, which
@@ -511,8 +518,8 @@ write of ``PULSE_CORR`` completes in that cycle, which is then kept for the foll
 Every pulse is stamped, goes to the servo and raises ``PULSE_IN``, whether or not ``TS_CTRL.PULSE``
 is set, which only decides the FIFO entry. Pulse stamps have their fine flag set.
 
-After the core reset ends in cycle r0 (the first cycle with ``i_rst_n`` high), a receive mark with
-x − 2 < r0 + 4 and a pulse whose first high sample is in a cycle before r0 + 4 are ignored.
+After the core reset ends in cycle r0, a receive mark with x − 2 < r0 + 4 and a pulse whose first
+high sample is in a cycle before r0 + 4 are ignored.
 
 FIFO and sequence numbers
 -------------------------
@@ -652,7 +659,7 @@ DDMTD       the lost or mismatch level from the DDMTD, or no result for ``SERVO_
             cycles
 pulse       no pulse stamp for ``SERVO_PULSE_TIMEOUT`` cycles since the last one or the start,
             which also raises ``PULSE_MISSING`` once per gap, with the first cycle of the
-            fault as its event
+            fault as its event, in every state and whichever source is selected
 firmware    no error write for ``SERVO_FW_TIMEOUT`` cycles since the last one or the start
 =========== ================================================================================
 
@@ -663,9 +670,10 @@ accepted write of ``SERVO_FW_ERROR_HI``, counted in the cycle after the write. A
 clears its own source's timeout, and it is good when the source has no other fault. A fault present
 in a cycle moves the state in the next.
 
-A fault of a source that is not selected is shown in ``SERVO_STATE`` and changes nothing else. Every
-state change raises ``SERVO_STATE``. Entering and leaving LOCKED raise ``LOCK_GAINED`` and
-``LOCK_LOST``, entering and leaving HOLDOVER raise ``HOLD_ENTERED`` and ``HOLD_LEFT``.
+Apart from ``PULSE_MISSING``, a fault of a source that is not selected is shown in ``SERVO_STATE``
+and changes nothing else. Every state change raises ``SERVO_STATE``. Entering and leaving LOCKED
+raise ``LOCK_GAINED`` and ``LOCK_LOST``, entering and leaving HOLDOVER raise ``HOLD_ENTERED`` and
+``HOLD_LEFT``.
 
 Step
 ----
@@ -693,7 +701,7 @@ Offset Name                   Access Reset        Description
                                                   ``RUN``, bit 5 ``HOLD``, bit 6 ``STEP``. A write that
                                                   changes ``SOURCE`` or ``ACTUATOR`` while the state is
                                                   not IDLE is refused
-0x304  SERVO_STATE            R      0            Bits 1:0 state (0 IDLE, 1 TRACK, 2 LOCKED, 3
+0x304  SERVO_STATE            R      0x100        Bits 1:0 state (0 IDLE, 1 TRACK, 2 LOCKED, 3
                                                   HOLDOVER), bit 8 ``DMTD_FAULT``, bit 9
                                                   ``PULSE_FAULT``, bit 10 ``FW_FAULT``, bit 11
                                                   ``STEP_RANGE``, bit 12 ``STEP_USED``
