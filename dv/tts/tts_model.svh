@@ -162,8 +162,7 @@ class TtsModel;
     foreach (REG_TABLE[i]) regs[REG_TABLE[i].address] = REG_TABLE[i].reset;
     now = '{default: 0};
 
-    // The specification gives no reset value for the addend register; the design resets it to 0,
-    // so the time stays 0 in the first cycle after the reset
+    // Hold the time in the first cycle after the reset
     addend = 0;
     slew_remain = 0;
     tod_valid = 0;
