@@ -238,6 +238,20 @@ module mrl_ffe_dump
   assign angle = ANGLE_W'(cordic_angle) + (rotated_r ? ANGLE_W'(1 << (ANGLE_W - 1)) : '0);
   assign difference = angle - sums_r.last_angle;
 
+  // Keep the phase steps in plain arrays, because Icarus cannot select an element of a struct
+  // member's packed array with a variable. The updated steps hold this one in its count's slot.
+  logic [PROMPT_SUMS-3:0][ANGLE_W-1:0] stored_differences;
+  logic [PROMPT_SUMS-3:0][ANGLE_W-1:0] updated_differences;
+
+  assign stored_differences = sums_r.difference;
+
+  always_comb begin
+    updated_differences = stored_differences;
+    for (int k = 0; k < PROMPT_SUMS - 2; k++) begin
+      if (sums_r.count == SUM_COUNT_W'(k + 1)) updated_differences[k] = difference;
+    end
+  end
+
   // Sums with the current one. A start writes only the first word, so the power sum of the
   // first dump is taken as zero.
   logic [POWER_SUM_W-1:0] power_before;
@@ -399,6 +413,8 @@ module mrl_ffe_dump
         start_pending_r <= 1'b0;
       end
 
+      // Set the next state in if statements, because Icarus rejects an enum assigned from a
+      // conditional operator
       case (state_r)
         S_SCAN: begin
           if (pick_valid) begin
@@ -420,7 +436,8 @@ module mrl_ffe_dump
 
         S_CHECK: begin
           rotated_r <= dump_r.ip[ACC_W-1];
-          state_r   <= mult_start ? S_SQUARE_I : S_SCAN;
+          if (mult_start) state_r <= S_SQUARE_I;
+          else state_r <= S_SCAN;
         end
 
         S_SQUARE_I: begin
@@ -443,19 +460,20 @@ module mrl_ffe_dump
             sums_r.last_angle <= angle;
             sums_r.power_sum <= power_total;
             if (sums_r.count != '0 && sums_r.count < SUM_COUNT_W'(PROMPT_SUMS - 1)) begin
-              sums_r.difference[sums_r.count-1] <= difference;
+              sums_r.difference <= updated_differences;
             end
             for (int k = 0; k < PROMPT_SUMS - 2; k++) begin
-              difference_r[k] <= CORRECTED_W'($signed(sums_r.difference[k]));
+              difference_r[k] <= CORRECTED_W'($signed(stored_differences[k]));
             end
             difference_r[PROMPT_SUMS-2] <= CORRECTED_W'($signed(difference));
-            for (int k = 0; k < PROMPT_SUMS - 2; k++) sorted_r[k] <= $signed(sums_r.difference[k]);
+            for (int k = 0; k < PROMPT_SUMS - 2; k++) sorted_r[k] <= $signed(stored_differences[k]);
             sorted_r[PROMPT_SUMS-2] <= $signed(difference);
             final_r <= sums_r.count == SUM_COUNT_W'(PROMPT_SUMS - 1);
             weak_r <= power_total < power_floor;
             carrier_r <= sums_r.carrier_step;
             code_r <= '0;
-            state_r <= sums_r.count == SUM_COUNT_W'(PROMPT_SUMS - 1) ? S_SORT_PAIRS : S_COMMIT;
+            if (sums_r.count == SUM_COUNT_W'(PROMPT_SUMS - 1)) state_r <= S_SORT_PAIRS;
+            else state_r <= S_COMMIT;
           end
         end
 
