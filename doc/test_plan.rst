@@ -943,6 +943,37 @@ the start command is sent after its start sample. The interface specification al
 and states that the result is a late start with outcome LATE. ``late_outcome`` shows that the
 outcome and ``o_failed`` are otherwise correct.
 
+Dump engine pick in four-state simulation
+=========================================
+
+The pick bench (``dv/ffe_pick``) runs ``mrl_ffe_dump`` alone in Icarus Verilog 13. In this
+four-state simulator a select outside a vector's range reads as x, where Verilator and the Yosys
+netlist wrap it into the range, so an index that turns negative is seen here. The unit is compiled
+with ``SYNTHESIS`` defined, which leaves out the concurrent assertions that Icarus cannot parse and
+builds the sums RAM from the IHP SRAM model, as the gate-level check does. The bench plays the
+sixteen acquire-mode mailboxes and the channel contexts of ``mrl_ffe``, keeps every commit but a
+final one, and fails when any output is x or z after reset or when no pop comes within 400 cycles
+while a mailbox is pending.
+
+============= ==========================================================================================
+Test          What it checks
+============= ==========================================================================================
+``order_all`` All sixteen mailboxes pending at once, twice, with dumps that are dropped. Both times the
+              pops must take channels 0 to 15 in order.
+``single``    Each channel pending alone, once with the scan starting three channels above it and once
+              six below it (modulo 16). The first is channel 12, scanned from channel 0 after reset.
+``wrap``      Channel 9 served, then channels 3, 8, 9, 12 and 15 pending together. The pops must take
+              12, 15, 3, 8 and 9 in that order.
+``handover``  A five-sum handover on all sixteen channels at once, with the same prompt in every sum.
+              Each round must be popped and committed in the order 0 to 15. The fifth sum of every
+              channel must be final and not weak, with the start carrier step, the code step
+              2^28 + floor(F * 43577 / 2^26) and an apply index 1,024 after its dump.
+============= ==========================================================================================
+
+You run the bench with ``make test-ffe_pick``, and ``make test`` includes it. It builds into
+``build/ffe_pick`` with a log per test. The build fails when ``iverilog`` on the path is not
+version 13 or the SRAM models are missing from ``$PDK_ROOT``.
+
 Resampler loss check
 ====================
 
