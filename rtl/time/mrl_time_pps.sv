@@ -46,6 +46,7 @@ module mrl_time_pps
   // Pulse and edge
   logic                         pps_out_r;
   logic        [          31:0] pps_count_r;
+  logic                         pulse_stale_r;
   logic        [PPS_FRAC_W-1:0] pps_residual_r;
   cycle_t                       pps_edge_r;
 
@@ -86,8 +87,7 @@ module mrl_time_pps
   logic signed [   DELTA_W-1:0] span_end;
   logic signed [   DELTA_W-1:0] interval_end;
   logic signed [   DELTA_W-1:0] offset_end;
-  logic        [          32:0] pulse_floor;
-  logic                         pulse_at_end;
+  logic                         pulse_stale_end;
   logic                         reach_in_pulse;
   logic signed [   DELTA_W-1:0] follow;
   logic signed [   DELTA_W-1:0] interval_after;
@@ -101,6 +101,7 @@ module mrl_time_pps
   cycle_t                       horizon_next;
   logic        [  TARGET_W-1:0] fire_target;
   logic        [  TARGET_W-1:0] fire_target_deferred;
+  logic                         enable_start;
   logic                         target_write;
 
   // Hold a commit for two wait states
@@ -158,11 +159,13 @@ module mrl_time_pps
   assign interval_after = interval_end + commit_delta_r;
   assign offset_after = offset_end + commit_delta_r;
 
-  // Keep the moved edge clear of a pulse that is still high in the completing cycle
-  assign pulse_at_end = pps_fire || (pps_out_r && pps_count_r != '0);
-  assign pulse_floor = pps_fire ? {1'b0, pps_width_r} + 1'b1 : {1'b0, pps_count_r} + 1'b1;
-  assign reach_in_pulse = pulse_at_end && reach < $signed(
-      {{(MARGIN_W - 49) {1'b0}}, pulse_floor, 16'h0000}
+  // Keep the moved edge clear of a pulse from before the enable
+  // Only such a pulse is tested, because the interval test already spaces the edge from a pulse of
+  // the running schedule. The count here is one more than in the completing cycle, so a margin above
+  // it puts the edge cycle of T + D after w + G + n + 1.
+  assign pulse_stale_end = pulse_stale_r && pps_out_r && pps_count_r != '0 && !pps_fire;
+  assign reach_in_pulse = pulse_stale_end && reach <= $signed(
+      {{(MARGIN_W - 48) {1'b0}}, pps_count_r, 16'h0000}
   );
 
   always_comb begin
@@ -224,8 +227,8 @@ module mrl_time_pps
   assign horizon_next = i_cycle + 1'b1 + cycle_t'(pps_guard_r);
   assign fire_target = pps_target_r + TARGET_W'(fire_span);
   assign fire_target_deferred = pps_target_r + TARGET_W'(commit_span_r);
-  assign target_write = pps_fire || commit_apply_done ||
-      (i_write && i_reg_addr == ADDR_PPS_CONTROL && i_reg_wdata[0] && !pps_en_r);
+  assign enable_start = i_write && i_reg_addr == ADDR_PPS_CONTROL && i_reg_wdata[0] && !pps_en_r;
+  assign target_write = pps_fire || commit_apply_done || enable_start;
 
   // Schedule the PPS
   always_ff @(posedge i_clk) begin
@@ -298,12 +301,14 @@ module mrl_time_pps
     if (!i_rst_n) begin
       pps_out_r <= 1'b0;
       pps_count_r <= '0;
+      pulse_stale_r <= 1'b0;
       pps_residual_r <= '0;
       pps_edge_r <= '0;
     end else begin
       if (pps_fire) begin
         pps_out_r <= 1'b1;
         pps_count_r <= pps_width_r - 1'b1;
+        pulse_stale_r <= 1'b0;
         pps_residual_r <= PPS_FRAC_W'(-pps_target_r[PPS_FRAC_W-1:0]);
         pps_edge_r <= i_cycle + 1'b1;
       end else if (pps_out_r) begin
@@ -312,6 +317,11 @@ module mrl_time_pps
         end else begin
           pps_count_r <= pps_count_r - 1'b1;
         end
+      end
+
+      // Mark a pulse that runs on from before the enable
+      if (enable_start) begin
+        pulse_stale_r <= 1'b1;
       end
     end
   end
@@ -369,7 +379,8 @@ module mrl_time_pps
   logic signed [ DELTA_W-1:0] rule_interval;
   logic signed [ DELTA_W-1:0] rule_offset;
   logic signed [MARGIN_W-1:0] rule_reach;
-  logic        [        32:0] rule_pulse_floor;
+  logic signed [MARGIN_W-1:0] rule_edge;
+  logic signed [MARGIN_W-1:0] rule_pulse_guard;
   logic                       rule_floor;
   logic                       rule_apply;
   logic                       rule_in_pulse;
@@ -384,10 +395,9 @@ module mrl_time_pps
   assign rule_offset = offset_wide + rule_delta;
   assign rule_reach = target_wide + MARGIN_W'(rule_delta) - rule_horizon_wide;
   assign rule_apply = pps_en_r && target_wide > rule_horizon_wide && rule_reach > 0;
-  assign rule_pulse_floor = {1'b0, pps_count_r} + 33'd2;
-  assign rule_in_pulse = pps_out_r && rule_reach < $signed(
-      {{(MARGIN_W - 49) {1'b0}}, rule_pulse_floor, 16'h0000}
-  );
+  assign rule_edge = (target_wide + MARGIN_W'(rule_delta) + MARGIN_W'(65535)) >>> PPS_FRAC_W;
+  assign rule_pulse_guard = $signed(MARGIN_W'(rule_horizon) + MARGIN_W'(pps_count_r) + 1'b1);
+  assign rule_in_pulse = pulse_stale_r && pps_out_r && rule_edge <= rule_pulse_guard;
   assign rule_floor = is_period && value_wide < width_guard;
   assign rule_blocked = pps_start_r <= rule_horizon || period_wide < width_guard ||
       (pps_out_r && pps_start_r <= rule_horizon + cycle_t'(pps_count_r) + 1'b1);
@@ -414,6 +424,7 @@ module mrl_time_pps
   cycle_t formal_pulse_last;
   logic signed [MARGIN_W-1:0] formal_margin;
   logic [CYCLE_W-1:0] formal_edge_cycle;
+  logic signed [MARGIN_W-1:0] formal_fired_end;
 
   always @(posedge i_clk) begin
     formal_past_valid <= 1'b1;
@@ -427,6 +438,7 @@ module mrl_time_pps
   assign formal_margin = target_wide - rule_horizon_wide;
   assign formal_edge_cycle = pps_target_r[TARGET_W-1:PPS_FRAC_W] +
       cycle_t'(pps_target_r[PPS_FRAC_W-1:0] != '0);
+  assign formal_fired_end = target_wide - MARGIN_W'(pps_interval_r) + MARGIN_W'({pps_width_r, 16'h0000});
 
   // Keep the target far from wrapping
   always @(posedge i_clk) begin
@@ -523,10 +535,15 @@ module mrl_time_pps
 
 `ifdef FORMAL_PULSE
   // Prove that every edge rises
-  // The last cycle of a pulse is kept from the edge on, so no step has to add the count again.
+  // The last cycle of a pulse is kept from the edge on, so no step has to add the count again. The
+  // running schedule's own pulse started at the edge of T - I, which is what lets the interval test
+  // alone keep the next edge clear of it.
   always @(posedge i_clk) begin
     if (formal_check) begin
       assert (!pps_out_r || formal_pulse_last == i_cycle + cycle_t'(pps_count_r));
+      assert (!pps_en_r || !pps_out_r || pulse_stale_r || formal_fired_end > $signed(
+          {2'b00, formal_pulse_last, 16'h0000}
+      ));
       assert (!pps_en_r || !pps_out_r || pps_target_r > {formal_pulse_last + 1'b1, 16'h0000});
       assert (!pps_fire || !pps_out_r);
     end
