@@ -396,9 +396,9 @@ with ``I = P`` and ``O = 0``. It is refused unless ``PPS_START`` is greater than
 ``w`` is the access cycle and G is ``PPS_GUARD``, and unless ``P >= (PPS_WIDTH + G) * 2^16``.
 If a pulse from before an earlier disable is still high, the write is also refused unless
 ``PPS_START`` is greater than ``w + G + n + 1``, where ``n`` is the number of cycles the pulse
-stays high after ``w``. A commit that applies at once is refused in that case too if it would place
-the edge cycle of ``T`` before the end of that pulse plus G. Every reported edge is therefore a
-rising edge on ``o_pps``. Writing 0 stops the schedule. A pulse in progress runs to its full width. ``PPS_WIDTH`` and
+stays high after ``w``. A commit that applies at once is refused in that case too unless the edge
+cycle of ``T + D`` is greater than ``w + G + n + 1``, with ``w`` the cycle in which the commit
+completes. Every reported edge is therefore a rising edge on ``o_pps``. Writing 0 stops the schedule. A pulse in progress runs to its full width. ``PPS_WIDTH`` and
 ``PPS_GUARD`` can be written only while ``ENABLE`` reads 0. Otherwise the write is refused. A write
 of ``PPS_WIDTH`` of 0 or of ``PPS_GUARD`` below 16 is refused.
 

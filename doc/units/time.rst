@@ -107,9 +107,12 @@ The enable refusal is therefore judged one cycle ahead from the start, the perio
 the pulse of the next cycle, and registered, so it leaves a flop as well. A pulse keeps running
 after ``ENABLE`` is written 0. To keep a new edge from merging into it, an enable while ``o_pps`` is
 still high is refused unless ``PPS_START`` is greater than the horizon plus the remaining count plus
-one, and an applied commit is refused while a pulse is high in cycle ``w`` if its margin is less
-than the remaining count plus two cycles. A simulation assertion checks that the comparator never
-fires while the pulse register is high.
+one. A flag set by every accepted enable and cleared by the next edge marks such a pulse. While it
+is high in cycle ``w``, an applied commit is refused unless the margin ``T + D - H`` is greater than
+the pulse count of the second access cycle times 2^16, which places the edge cycle of ``T + D``
+after ``w + G + n + 1``. A pulse of the running schedule needs no such test, because it began at the
+edge of ``T - I`` and the interval test keeps ``I + D`` at or above ``(PPS_WIDTH + G) * 2^16``. A
+simulation assertion checks that the comparator never fires while the pulse register is high.
 
 Event detector
 --------------
@@ -215,7 +218,9 @@ counter and the target stay below 2^60 cycles, which is more than 400 years at 8
    * - ``pps_pulse``
      - 3
      - every reported edge rises on ``o_pps``: while a pulse is high, the target lies after the
-       last cycle of that pulse, so the comparator never fires while the pulse register is high
+       last cycle of that pulse, so the comparator never fires while the pulse register is high,
+       and while a pulse of the running schedule is high, ``T - I`` lies after the cycle before its
+       edge
 
 The lemma jobs assume nothing but the port rules and the range of the counter and the target. The
 schedule job takes the lemmas as assumptions, because their own jobs prove them, and the pulse job
