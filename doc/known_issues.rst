@@ -177,12 +177,10 @@ Weaknesses and untested paths
 
    * - Item
      - Reason
-   * - PPS commit inside a pulse
-     - The design refuses a period or offset commit that would put an edge inside a running pulse by a
-       rule about two cycles stricter than the specification's, and it applies the rule to the
-       running schedule's own pulse too. A formal cover outside the repository found a commit that
-       the specification accepts and the design refuses (an offset commit in the edge cycle of a
-       1 s schedule whose new edge falls 18 cycles after the pulse ends). No test covers it.
+   * - PPS commit during a pulse from before a disable
+     - The refusal of an applied commit while such a pulse is high is proven (``pps_commit_decision``,
+       ``pps_pulse``), but the bench's reference model does not apply it and no simulation test
+       drives it.
    * - PPS proofs by lemmas
      - ``pps_schedule`` assumes the commit lemmas, which their own jobs prove, and ``pps_pulse``
        assumes the lemmas and the schedule properties. One job asserting everything did not finish in
