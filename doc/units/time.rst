@@ -107,8 +107,8 @@ The enable refusal is therefore judged one cycle ahead from the start, the perio
 the pulse of the next cycle, and registered, so it leaves a flop as well. A pulse keeps running
 after ``ENABLE`` is written 0. To keep a new edge from merging into it, an enable while ``o_pps`` is
 still high is refused unless ``PPS_START`` is greater than the horizon plus the remaining count plus
-one. A flag set by every accepted enable and cleared by the next edge marks such a pulse. While it
-is high in cycle ``w``, an applied commit is refused unless the margin ``T + D - H`` is greater than
+one. A flag set by every accepted enable and cleared by the next edge marks such a pulse. While
+that pulse is high in cycle ``w``, an applied commit is refused unless the margin ``T + D - H`` is greater than
 the pulse count of the second access cycle times 2^16, which places the edge cycle of ``T + D``
 after ``w + G + n + 1``. A pulse of the running schedule needs no such test, because it began at the
 edge of ``T - I`` and the interval test keeps ``I + D`` at or above ``(PPS_WIDTH + G) * 2^16``. A
