@@ -34,6 +34,7 @@ MRL_NETLIST=$netlist MRL_REPORTS=$out/sta sta -no_splash -exit "$root/syn/sta.tc
   || { echo "synth: FAILED, see $out/sta.log"; exit 1; }
 grep '^sta:' "$out/sta.log"
 cat "$out/sta/summary.rpt"
+[ -f "$out/sta/windows.rpt" ] && cat "$out/sta/windows.rpt"
 
 # Time it again after buffering
 echo "synth: OpenROAD repair_design and the same checks"
@@ -42,6 +43,7 @@ MRL_NETLIST=$netlist MRL_REPORTS=$out/repair openroad -no_splash -exit "$root/sy
   || { echo "synth: FAILED, see $out/repair.log"; exit 1; }
 grep '^repair:' "$out/repair.log"
 cat "$out/repair/summary.rpt"
+[ -f "$out/repair/windows.rpt" ] && cat "$out/repair/windows.rpt"
 
 # Name the verdict
 failing=$(awk '/^setup_endpoints_failing/ {print $2}' "$out/repair/summary.rpt")
@@ -51,4 +53,17 @@ else
   echo "synth: setup met after buffering"
 fi
 
+# Fail on a stamp window that is missed or not found in either timing
+windows_failing=0
+for step in sta repair; do
+  count=$(awk '/^window_bounds_failing/ {print $2}' "$out/$step/summary.rpt")
+  windows_failing=$(( windows_failing + ${count:-0} ))
+done
+if [ "$windows_failing" -gt 0 ]; then
+  echo "synth: stamp windows NOT met, $windows_failing bounds missed or missing, see windows.rpt"
+elif [ -f "$out/repair/windows.rpt" ]; then
+  echo "synth: stamp windows met"
+fi
+
 echo "synth: done in $(( $(date +%s) - start )) s, reports in $out"
+[ "$windows_failing" -eq 0 ] || exit 1

@@ -3,6 +3,7 @@
 set netlist $::env(MRL_NETLIST)
 set reports $::env(MRL_REPORTS)
 set syn_dir [file dirname [file normalize [info script]]]
+source $syn_dir/windows.tcl
 set platform $::env(PLATFORM_DIR)
 set sram $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
@@ -58,6 +59,9 @@ close $listing
 set failing [find_timing_paths -path_delay max -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
 puts $summary "setup_endpoints_failing [llength $failing]"
 puts $summary "instances [llength [get_cells -hierarchical *]]"
+
+# Check the stamp windows
+mrl_report_windows $reports $summary
 close $summary
 
 

@@ -3,6 +3,7 @@
 set netlist $::env(MRL_NETLIST)
 set reports $::env(MRL_REPORTS)
 set syn_dir [file dirname [file normalize [info script]]]
+source $syn_dir/windows.tcl
 
 # Take the constraints and the timing margin of the configuration, the baseband's by default
 set sdc [expr {[info exists ::env(MRL_SDC)] ? $::env(MRL_SDC) : "$syn_dir/constraint.sdc"}]
@@ -50,6 +51,9 @@ set failing [find_timing_paths -path_delay max -group_path_count 100000 -endpoin
 puts $summary "setup_endpoints_failing [llength $failing]"
 set hold_failing [find_timing_paths -path_delay min -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
 puts $summary "hold_endpoints_failing [llength $hold_failing]"
+
+# Check the stamp windows
+mrl_report_windows $reports $summary
 close $summary
 
 
