@@ -332,9 +332,20 @@ Weaknesses and untested paths
        which the layout's hold repair must fix. No layout of the core was run.
    * - Clock constraints
      - The constraints bound each crossing by one period of the receiving clock with
-       ``set_max_delay -ignore_clock_latency`` instead of ``set_clock_groups -asynchronous``, because
-       OpenSTA drops such bounds between asynchronous groups. The two clock-sampling paths of the
-       DDMTD are false paths, and their matching is a layout requirement that no run checks.
+       ``set_max_delay -ignore_clock_latency`` instead of ``set_clock_groups -asynchronous``,
+       because OpenSTA drops such bounds between asynchronous groups. The receive toggle and
+       ``i_pps_in`` are held to windows at the first flops of their synchronizers, with clock
+       latency included (interface specification, Timing constraints). ``make synth-tts`` meets the
+       windows, but its clocks are ideal and it checks only their data part. No layout of the core
+       has been run, and ``make pnr`` has no configuration that reads the core's constraints. The
+       clock latencies in the windows are therefore unchecked, and with them the cycle that dates a
+       fine receive stamp and the quarter-cycle bound of pulse stamps. Two matchings are layout
+       requirements that no constraint checks. The delays of ``i_clk`` and ``i_clk_ref`` to the
+       DDMTD's sampling flops are false paths, and every fine receive stamp (within 1 ns) depends on
+       them. The quarter-cycle bound of pulse stamps needs equal offsets of ``i_pps_in`` at its two
+       first flops, which the pulse window only bounds (interface specification, Timing
+       constraints). A layout that meets the window can therefore exceed that bound by about 0.13 ns
+       at the slow corner.
    * - Metastability
      - No bench models a metastable flop. The reference-reset sequence of the receive toggle, the
        order of the two receive synchronizers and the edge cases of the pulse synchronizers rest on

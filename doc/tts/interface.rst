@@ -733,9 +733,43 @@ Timing constraints
 another. Every crossing starts at a flop and ends at the first flop of a synchronizer, or at a
 handshake data register that is only loaded while its request is stable. The constraints bound each
 crossing by one period of the receiving clock, ignoring clock latency, instead of declaring
-asynchronous clock groups, because OpenSTA drops such bounds between clock groups. The paths from
-the ``i_clk`` and ``i_clk_ref`` nets to the helper domain's first sampling flops are not timed, and
-their delays must be matched in layout. The inputs ``i_rx_mark`` and ``i_ref_rst_n`` on
-``i_clk_ref``, ``i_dmtd_rst_n`` on ``i_clk_dmtd`` and every other input on ``i_clk`` have 30% of a
-period of input delay, every output has 30% of a period of output delay on ``i_clk``, and
-``i_pps_in`` is asynchronous.
+asynchronous clock groups, because OpenSTA drops such bounds between clock groups. The inputs
+``i_rx_mark`` and ``i_ref_rst_n`` on ``i_clk_ref``, ``i_dmtd_rst_n`` on ``i_clk_dmtd`` and every other
+input except ``i_pps_in`` on ``i_clk`` have 30% of a period of input delay, and every output has 30%
+of a period of output delay on ``i_clk``.
+
+The paths that decide the receive and pulse stamps are held to windows instead. Each window is the
+time from a launching edge to the data pin of a synchronizer's first flop, measured against that
+flop's own clock edge, with the two edges aligned at their ports. It includes clock latency, setup
+and hold. ``i_pps_in`` has an input delay of 0 on ``i_clk``, which only sets the origin of its
+window.
+
+=============== ============ =====================================================================
+Path            Window       From, to and the figure that depends on it
+=============== ============ =====================================================================
+Receive toggle  0 to 1 ns    the toggle flop on ``i_clk_ref`` to the first flop of each receive
+                             synchronizer, for receive stamps within 1 ns
+Pulse input     0 to 0.4 ns  ``i_pps_in`` to the first flop of each pulse synchronizer, for pulse
+                             stamps within a quarter cycle
+=============== ============ =====================================================================
+
+The receive merge tolerates almost a quarter cycle (2 ns) between the position p and the toggle as
+the chosen synchronizer sees it. The error of p takes up to 1 ns, which the bound of fine receive
+stamps covers, and the window gives the toggle the other 1 ns. A toggle outside its window can be
+dated one cycle off or stamped coarsely.
+
+A pulse stamp is the middle of the half cycle between two sampling edges, so its quarter-cycle
+bound holds when both first flops see ``i_pps_in`` at the same offset from their own clock edge. A
+difference between the two offsets adds half of itself to the error. The window leaves about
+0.26 ns of difference at the slow corner, where the flops' setup and hold take 0.14 ns of it
+(``make synth-tts``). The offset that the two flops share delays every pulse stamp, and you can take
+it up in ``PULSE_DELAY``.
+
+Before placement the clocks are ideal, so synthesis checks only the data part of each window. Only
+the timing of a layout that reads these constraints checks the clock latencies. These delays must
+also be matched in layout, and no constraint checks them:
+
+* the delays of ``i_clk`` and ``i_clk_ref`` to the DDMTD's sampling flops, which the constraints
+  leave untimed and on which every fine receive stamp depends,
+* the offsets of ``i_pps_in`` at the two first flops of the pulse synchronizers, beyond the window,
+  on which the quarter-cycle bound of pulse stamps depends.
