@@ -926,9 +926,15 @@ The constraints time ``i_clk``, ``i_clk_dmtd`` and ``i_clk_ref`` at 125 MHz. The
 asynchronous, and each ordered pair of them gets ``set_max_delay 8.0 -ignore_clock_latency``, which
 bounds every crossing by one period of the receiving clock. Asynchronous clock groups are not
 declared, because OpenSTA would drop those bounds. The paths from the ``i_clk`` and ``i_clk_ref``
-ports to the helper clock are false paths, since the DDMTD samples those clocks as data, and
-``i_pps_in`` is a false path into its synchronizers. Every other input has 30% of a period of input
-delay on its own clock, and every output 30% of output delay on ``i_clk``.
+ports to the helper clock are false paths, since the DDMTD samples those clocks as data. The receive
+toggle and ``i_pps_in`` are held to windows of 0 to 1 ns and 0 to 0.4 ns at the first flops of their
+synchronizers, with clock latency, setup and hold included (interface specification, Timing
+constraints). Every other input has 30% of a period of input delay on its own clock, and every
+output 30% of output delay on ``i_clk``.
+
+Both timing steps also write ``windows.rpt`` with the minimum and maximum slack of each window, and
+add the count of missed windows to ``summary.rpt``. The constraints stop the run when a window's
+first flop is not found, and ``make synth-tts`` fails when a window is missed or has no timed path.
 
 The figures below come from one ``make synth-tts`` on the shipped sources, run on 21 December 2026.
 
@@ -953,6 +959,22 @@ of day unit: the register ``o_second`` (the second length S) to ``jump_subsec_r`
 ``jump_adjust_r`` of ``u_tod/u_count``. The path runs through the servo's range test of a step
 against S in its strobe cycle, the step offset selection and the carry-save normalization of the
 step. Before buffering it is −1.685 ns. Eight more endpoints on the same registers are inside the
-0.8 ns margin. Every other endpoint has more than 0.8 ns. Hold misses by up to 0.506 ns at 122
-data inputs of the FIFO macros, which the layout's hold repair must fix. This miss is listed in the
-known issues.
+0.8 ns margin. The four stamp windows are also inside it, since their bounds are far shorter than a
+cycle. Every other endpoint has more than 0.8 ns. Hold misses by up to 0.506 ns at 122 data inputs
+of the FIFO macros, which the layout's hold repair must fix. This miss is listed in the known
+issues.
+
+Every window is met. The clocks are ideal here, so the slacks cover only the data part of each
+window, and the clock latencies are left to a layout (listed in the known issues).
+
+=============== ================================================ =========== ===========
+Window          First flop                                       Min slack   Max slack
+=============== ================================================ =========== ===========
+``rx_rise``     ``u_stamp/u_rx.u_rise_sync.stage_r[0]``          0.426 ns    0.400 ns
+``rx_fall``     ``u_stamp/u_rx.u_fall_sync.first_r``             0.426 ns    0.400 ns
+``pulse_rise``  ``u_stamp/u_pulse.u_rise_sync.stage_r[0]``       0.180 ns    0.086 ns
+``pulse_fall``  ``u_stamp/u_pulse.u_fall_sync.first_r``          0.180 ns    0.086 ns
+=============== ================================================ =========== ===========
+
+The slacks are those after buffering. Before it the maximum slack of the two pulse windows is
+0.080 ns, and the others are the same.

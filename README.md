@@ -233,4 +233,4 @@ shipped sources. A target is the requirements' or the plan's figure, as named.
 | Servo against a floating-point filter | within the bound derived from the loop | worst 0.90 against 5.91 (2^-16 cycle), same settling (`tts_servo.response_dmtd`); every output bit-exact to the fixed-point model (`tts_servo.exact_*`) | `make test-tts_servo` |
 | Proofs | pass | handshake across either reset (PDR), timestamp FIFO (k-induction), time-of-day step and its carry-save sums (k-induction) | `make formal` |
 | Planted faults | every one killed | 10 of 10 rows of the core killed | `make mutants` |
-| Synthesis, slow corner, 125 MHz | no negative slack | 60,272 cells, 5,622 flops, five SRAM macros, 1.02 mm²; setup missed by 1.827 ns at 35 endpoints after buffering, on the step path from the second length through the servo into the time of day (listed), every other endpoint above the 0.8 ns margin | `make synth-tts` |
+| Synthesis, slow corner, 125 MHz | no negative slack | 60,272 cells, 5,622 flops, five SRAM macros, 1.02 mm²; setup missed by 1.827 ns at 35 endpoints after buffering, on the step path from the second length through the servo into the time of day (listed); the four stamp windows of the receive toggle and `i_pps_in` met, worst slack 0.086 ns, with ideal clocks that leave their clock latencies to a layout (listed); every other endpoint above the 0.8 ns margin | `make synth-tts` |
