@@ -548,6 +548,7 @@ package mrl_model_pkg;
     longint pps_guard;
     pps_edge_t edges[$];
     longint pulse_end;
+    longint enable_cycle;
 
     // Event merging
     bit entry_open;
@@ -581,6 +582,7 @@ package mrl_model_pkg;
       pps_guard = 81840;
       edges.delete();
       pulse_end = -1;
+      enable_cycle = -1;
       entry_open = 0;
       event_fifo.delete();
       events_merged = 0;
@@ -638,6 +640,7 @@ package mrl_model_pkg;
       if (pps_level(w) && !(start > pulse_end + pps_guard)) return 1;
       if (pps_period < (pps_width + pps_guard) * 65536) return 1;
       pps_enable = 1;
+      enable_cycle = w;
       target = 80'(start) << 16;
       interval = pps_period;
       pps_offset = 0;
@@ -661,6 +664,11 @@ package mrl_model_pkg;
       else if (is_offset) new_offset = pps_offset + value;
       if (pps_enable && new_interval < limit) return 1;
       if (new_period + new_offset < limit) return 1;
+
+      // Keep a moved edge clear of a pulse still running from before the disable
+      if (apply && held_pulse(w) &&
+          ceil_cycle(80'($signed(81'(target) + 81'(change)))) < pulse_end + pps_guard)
+        return 1;
       if (apply) target = 80'($signed(81'(target) + 81'(change)));
       interval = new_interval;
       pps_offset = new_offset;
@@ -685,6 +693,11 @@ package mrl_model_pkg;
 
     function bit pps_level(longint c);
       return pulse_end >= 0 && edges.size() > 0 && c >= edges[$].edge_cycle && c < pulse_end;
+    endfunction
+
+    // A pulse high in cycle c that began before the last enable
+    function bit held_pulse(longint c);
+      return pps_level(c) && edges[$].edge_cycle < enable_cycle;
     endfunction
 
     // Take an event with stamp s and return 1 when it opens an entry
