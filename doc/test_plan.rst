@@ -22,7 +22,8 @@ them alone.
 
 Each test prints progress lines, then ``PASS top.<name>`` or ``FAIL top.<name>: <reason>``. A cycle
 watchdog prints ``FAIL top.watchdog`` if one test runs for more than 6,000,000 cycles. Assertions in the RTL are enabled, and a failed
-assertion stops the run.
+assertion stops the run. ``make test-top`` then prints ``FAIL top.<name>: simulation ended without a
+result`` for the test that was running, and the tests after it in the list do not run.
 
 Components
 ----------
