@@ -24,6 +24,12 @@ Failing tests
        level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed gives 94
        (RMS error 9.5 Hz). Two runs of 1,000 trials with fresh seeds put 966 and 968 within 20 Hz
        (95% Wilson intervals 95.3 to 97.6% and 95.5 to 97.7%, ``make test-ffe-stats``).
+   * - ``top.pps_commit_beside_pulse``
+     - The design refuses 17 of the 24 commits beside the running pulse, every one with δ up to 0.75
+       cycle and some up to 1.5 cycles, and it refuses the commit that moves an edge to G + 1 cycles
+       after the last high cycle of a pulse held from before a disable
+       (``make test-top TOP_TESTS=pps_commit_beside_pulse``). The specification accepts all of them.
+       This is the weakness "PPS commit inside a pulse" below.
    * - ``tts.helper_mismatch``
      - Fails on its first limit: ``DMTD_REF_PERIOD`` reads 1,020 for a reference beat period of 1,024
        helper cycles, against the ±2 cycles the bench set before its first run. The clocks carry
@@ -182,7 +188,8 @@ Weaknesses and untested paths
        rule about two cycles stricter than the specification's, and it applies the rule to the
        running schedule's own pulse too. A formal cover outside the repository found a commit that
        the specification accepts and the design refuses (an offset commit in the edge cycle of a
-       1 s schedule whose new edge falls 18 cycles after the pulse ends). No test covers it.
+       1 s schedule whose new edge falls 18 cycles after the pulse ends). ``top.pps_commit_beside_pulse``
+       fails on it.
    * - PPS proofs by lemmas
      - ``pps_schedule`` assumes the commit lemmas, which their own jobs prove, and ``pps_pulse``
        assumes the lemmas and the schedule properties. One job asserting everything did not finish in

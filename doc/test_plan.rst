@@ -357,6 +357,20 @@ Tests
      - ``o_pready`` in the third access cycle (two wait states) for writes of ``PPS_PERIOD_HI`` and
        ``PPS_OFFSET_HI``, accepted and refused, with PPS disabled and enabled
      - APB, PPS
+   * - pps_commit_beside_pulse
+     - Width 20, guard 16 and a period of 300.25 cycles. An offset commit that completes in an edge
+       cycle c, in c + 1 or in c + 2 moves the next target to 36 + δ cycles after the previous one,
+       for δ from 0 to 1.75 cycles in steps of 0.25 (24 commits). Every commit must be accepted,
+       the next rise of ``o_pps`` must come in the cycle that the model gives, at least 36 cycles
+       after c, and ``PPS_NEXT``, ``PPS_EDGE``, ``PPS_RESIDUAL`` and ``SCHEDULED`` must equal the
+       model. Then the width is set to 1,000, PPS is disabled 100 cycles into a pulse and enabled
+       again with its first edge 217 cycles after the pulse's last high cycle. While that pulse is
+       still high, commits that move the edge into the pulse or to G − 1 cycles after its last high
+       cycle must be refused, and one that moves it to G + 1 cycles after that cycle (residual
+       0x8000) must be accepted, with the rise of ``o_pps`` in that cycle. An edge exactly G cycles
+       after the last high cycle is not tested, because the specification's "end of that pulse" can
+       be read as either the last high cycle or the cycle after it
+     - PPS
 
 Register header check
 =====================

@@ -25,6 +25,7 @@ package mrl_top_test_pkg;
       all_tests = {all_tests, "lock_lost", "lock_lost_defaults", "lock_lost_profiles"};
       all_tests = {all_tests, "reg_reset", "reg_readback", "reg_refusal", "reg_refusal_traffic", "reg_wait_states",
                    "reg_pps_commit_wait"};
+      all_tests = {all_tests, "pps_commit_beside_pulse"};
     endfunction
 
     task run_named(string names);
@@ -82,6 +83,7 @@ package mrl_top_test_pkg;
         "reg_refusal_traffic": test_reg_refusal_traffic();
         "reg_wait_states": test_reg_wait_states();
         "reg_pps_commit_wait": test_reg_pps_commit_wait();
+        "pps_commit_beside_pulse": test_pps_commit_beside_pulse();
         "data_bits_short": test_data_bits('{1, 2, 4, 5});
         "data_bits_long": test_data_bits('{10, 20, 2, 4});
         default: fail($sformatf("unknown test %s", name));
@@ -1883,6 +1885,138 @@ package mrl_top_test_pkg;
         if (k + 1 < timing.edges.size())
           expect_equal($sformatf("edge %0d cycle against the model", k), reported[k], timing.edges[k + 1].edge_cycle);
       end
+    endtask
+
+    // Commit an offset that completes in cycle w. When the design refuses a commit that the model
+    // applies, put the model back so that the later cases run on the design's schedule.
+    task pps_offset_at(longint change, longint w, output bit error, output bit [79:0] target_at_commit);
+      longint interval_before, offset_before;
+      bit expected;
+      write_reg("PPS_OFFSET_LO", change[31:0]);
+      while (now() < w - 2 - COMMIT_WAIT_STATES) wait_cycles(1);
+      regs.write("PPS_OFFSET_HI", 32'(change[47:32]), error);
+      expect_equal("commit cycle", last_access(), w);
+      target_at_commit = timing.target;
+      interval_before = timing.interval;
+      offset_before = timing.pps_offset;
+      expected = judge_commit(1, change, last_access());
+      checks++;
+      if (error == expected) return;
+      fail($sformatf("offset commit %0d in cycle %0d: PSLVERR %b, model %b", change, last_access(), error, expected));
+      if (error) begin
+        timing.target = target_at_commit;
+        timing.interval = interval_before;
+        timing.pps_offset = offset_before;
+      end
+    endtask
+
+    // Check that the first rise of o_pps after cycle after is the expected edge, then read it back
+    task pps_check_rise(longint after, longint expected_edge, string what);
+      int found;
+      while (now() < expected_edge + 10) wait_cycles(1);
+      found = -1;
+      foreach (pps_rise_cycles[k]) begin
+        if (pps_rise_cycles[k] > after) begin
+          found = k;
+          break;
+        end
+      end
+      checks++;
+      if (found < 0) fail($sformatf("%s: no rise of o_pps after cycle %0d", what, after));
+      else if (pps_rise_cycles[found] != expected_edge)
+        fail($sformatf("%s: o_pps rose in cycle %0d, expected %0d", what, pps_rise_cycles[found], expected_edge));
+      pps_check_last_edge();
+    endtask
+
+    // Offset commits that bring the next edge to 36 cycles after a running pulse, and commits beside
+    // a pulse held from before a disable
+    task test_pps_commit_beside_pulse();
+      longint period, start, change, edge_cycle, expected_edge, pulse_end;
+      bit [79:0] target_at_commit, moved;
+      bit [79:0] moves[3];
+      bit error;
+      int refused;
+      reset_dut(4);
+      stream_on = 1;
+
+      // Set a 20-cycle pulse, a 16-cycle guard and a period of 300.25 cycles
+      write_reg("PPS_WIDTH", 20);
+      timing.pps_width = 20;
+      write_reg("PPS_GUARD", 16);
+      timing.pps_guard = 16;
+      period = 300 * 65536 + 16384;
+      pps_commit(0, period);
+      start = now() + 100;
+      write_reg("PPS_START_LO", 32'(start));
+      write_reg("PPS_START_HI", 0);
+      regs.write("PPS_CONTROL", 1, error);
+      expect_equal("enable PSLVERR", error, timing.write_pps_enable(1, start, last_access()));
+
+      // Leave 36 + delta cycles to the next edge by commits completing in edge cycle c, c + 1 or c + 2
+      refused = 0;
+      for (int quarter = 0; quarter < 8; quarter++) begin
+        for (int lag = 0; lag < 3; lag++) begin
+          edge_cycle = timing.ceil_cycle(timing.target);
+          change = 36 * 65536 - period + 16384 * quarter;
+          pps_offset_at(change, edge_cycle + lag, error, target_at_commit);
+          moved = 80'($signed(81'(target_at_commit) + 81'(change)));
+          expected_edge = timing.ceil_cycle(moved);
+          $display("[%0d] delta %0d/4 cycle, commit in cycle c + %0d: PSLVERR %b, next edge due in cycle c + %0d",
+                   now(), quarter, lag, error, expected_edge - edge_cycle);
+          if (error) refused++;
+          expect_equal($sformatf("commit of delta %0d/4 in cycle c + %0d, PSLVERR", quarter, lag), error, 0);
+          checks++;
+          if (expected_edge < edge_cycle + 36)
+            fail($sformatf("moved edge in cycle c + %0d", expected_edge - edge_cycle));
+          pps_check_next();
+          pps_check_last_edge();
+          pps_check_rise(edge_cycle, timing.ceil_cycle(timing.target), "edge after the commit");
+        end
+      end
+      $display("[%0d] %0d of 24 commits beside the running pulse refused", now(), refused);
+
+      // Stop between edges and lengthen the pulse to 1,000 cycles
+      write_reg("PPS_CONTROL", 0);
+      void'(timing.write_pps_enable(0, 0, 0));
+      while (pins.pps !== 1'b0) wait_cycles(1);
+      write_reg("PPS_WIDTH", 1000);
+      timing.pps_width = 1000;
+      period = 3000 * 65536 + 32768;
+      pps_commit(0, period);
+      start = now() + 100;
+      write_reg("PPS_START_LO", 32'(start));
+      regs.write("PPS_CONTROL", 1, error);
+      expect_equal("enable with a 1,000-cycle pulse PSLVERR", error, timing.write_pps_enable(1, start, last_access()));
+
+      // Disable 100 cycles into the pulse and enable again 200 cycles past its end and the guard
+      while (pins.pps !== 1'b1) wait_cycles(1);
+      wait_cycles(100);
+      write_reg("PPS_CONTROL", 0);
+      void'(timing.write_pps_enable(0, 0, 0));
+      pulse_end = timing.pulse_end;
+      start = pulse_end + 16 + 200;
+      write_reg("PPS_START_LO", 32'(start));
+      regs.write("PPS_CONTROL", 1, error);
+      expect_equal("enable past the held pulse PSLVERR", error, timing.write_pps_enable(1, start, last_access()));
+      expect_equal("enable past the held pulse PSLVERR against the specification", error, 0);
+      $display("[%0d] held pulse ends in cycle %0d, first edge at %0d", now(), pulse_end, start);
+
+      // Move that edge into the pulse and to two cycles before its end plus G (both refused), then
+      // to its end plus G (accepted)
+      moves = '{80'(pulse_end - 300) << 16, 80'(pulse_end + 16 - 2) << 16, (80'(pulse_end + 16) << 16) - 80'h8000};
+      foreach (moves[k]) begin
+        change = longint'($signed(81'(moves[k]) - 81'(timing.target)));
+        pps_offset_at(change, now() + 8, error, target_at_commit);
+        $display("[%0d] commit in cycle %0d moving the edge to cycle %0d while the held pulse is high: PSLVERR %b",
+                 now(), last_access(), timing.ceil_cycle(moves[k]), error);
+        expect_equal($sformatf("commit of the edge to %0d cycles from the pulse end plus G, PSLVERR",
+                               timing.ceil_cycle(moves[k]) - pulse_end - 16), error, k < 2);
+        pps_check_next();
+      end
+      pps_check_rise(pulse_end - 1, pulse_end + 16, "edge after the held pulse");
+      write_reg("PPS_CONTROL", 0);
+      void'(timing.write_pps_enable(0, 0, 0));
+      expect_equal("rising edges on o_pps against the model", pps_rise_cycles.size(), timing.edges.size());
     endtask
 
     // Firmware commands during a handover
