@@ -30,6 +30,14 @@ Failing tests
        after the last high cycle of a pulse held from before a disable
        (``make test-top TOP_TESTS=pps_commit_beside_pulse``). The specification accepts all of them.
        This is the weakness "PPS commit inside a pulse" below.
+   * - ``top.reset_strobe``
+     - The strobe in cycle 0 after a reset fires ``a_accept_spacing`` of ``mrl_fe_mixer`` when 3 or 4
+       cycles separate it from the last strobe accepted before the reset, and ``a_index_step`` of
+       ``mrl_fe`` when 5 cycles do, because their ``$past`` windows reach back across the reset. The
+       first reset of the test (1 cycle long, 1 cycle after the strobe) already stops the simulation,
+       so ``make test-top`` reports the test as ended without a result. A run of the bench binary
+       with ``+verilator+error+limit+1000`` lets the simulation go past the assertions. In that run
+       an assertion fired after 5 of the 18 resets, and every other check of the test passed.
    * - ``tts.helper_mismatch``
      - Fails on its first limit: ``DMTD_REF_PERIOD`` reads 1,020 for a reference beat period of 1,024
        helper cycles, against the ±2 cycles the bench set before its first run. The clocks carry

@@ -371,6 +371,15 @@ Tests
        after the last high cycle is not tested, because the specification's "end of that pulse" can
        be read as either the last high cycle or the cycle after it
      - PPS
+   * - reset_strobe
+     - Four channels run in track at random rates with strobes one in five. ``i_rst_n`` is pulled low
+       1, 2 or 3 cycles after an accepted strobe and held for 1 to 6 cycles (18 resets), and the
+       bench drives a strobe in cycle 0 after each. ``TIME_SAMPLE_LO`` read in cycle 4 must count
+       that strobe alone, ``TIME_CYCLE_LO`` must equal its access cycle and ``FE_OVERRUN_COUNT``
+       must read 0. Four channels are then started again, and a one-shot epoch on sample 60 must
+       carry stamp 300 and match the model in every word. No RTL assertion may fire, so a fired one
+       fails the test. The test is the last of the list, because such a failure ends the run
+     - reset
 
 Register header check
 =====================

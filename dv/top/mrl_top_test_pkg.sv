@@ -25,7 +25,7 @@ package mrl_top_test_pkg;
       all_tests = {all_tests, "lock_lost", "lock_lost_defaults", "lock_lost_profiles"};
       all_tests = {all_tests, "reg_reset", "reg_readback", "reg_refusal", "reg_refusal_traffic", "reg_wait_states",
                    "reg_pps_commit_wait"};
-      all_tests = {all_tests, "pps_commit_beside_pulse"};
+      all_tests = {all_tests, "pps_commit_beside_pulse", "reset_strobe"};
     endfunction
 
     task run_named(string names);
@@ -84,6 +84,7 @@ package mrl_top_test_pkg;
         "reg_wait_states": test_reg_wait_states();
         "reg_pps_commit_wait": test_reg_pps_commit_wait();
         "pps_commit_beside_pulse": test_pps_commit_beside_pulse();
+        "reset_strobe": test_reset_strobe();
         "data_bits_short": test_data_bits('{1, 2, 4, 5});
         "data_bits_long": test_data_bits('{10, 20, 2, 4});
         default: fail($sformatf("unknown test %s", name));
@@ -1158,6 +1159,72 @@ package mrl_top_test_pkg;
         read_expect("MEAS_LEVEL", 0, "after the first record");
       end
       stream_on = 0;
+    endtask
+
+    // Start four channels a few samples ahead, so that a reset finds them running
+    task start_reset_traffic();
+      bit refused;
+      bit [63:0] applied;
+      for (int ch = 0; ch < 4; ch++) begin
+        issue(ch, random_start(apply_index(now()) + 64'd10, ch + 1), refused, applied);
+        if (refused) fail($sformatf("start of channel %0d refused", ch));
+      end
+    endtask
+
+    // Resets of 1 to 6 cycles placed 1 to 3 cycles after an accepted strobe, each followed by a
+    // strobe in cycle 0
+    task test_reset_strobe();
+      apb_transfer_t item;
+      bit [31:0] words[86];
+      bit [31:0] data;
+      bit refused;
+      longint strobe_cycle, u;
+      start_traffic(0);
+      start_reset_traffic();
+      wait_cycles(200);
+      for (int lag = 1; lag <= 3; lag++) begin
+        for (int length = 1; length <= 6; length++) begin
+          // Pull reset low lag cycles after an accepted strobe
+          do wait_cycles(1); while (!(any_accepted && now() == last_accept + lag));
+          strobe_cycle = last_accept;
+          pins.rst_n = 0;
+          in_reset = 1;
+          $display("[%0d] reset low for %0d cycles from %0d cycles after the strobe accepted in cycle %0d", now(),
+                   length, lag, strobe_cycle);
+          repeat (length) @(negedge pins.clk);
+
+          // Release, so that the bench drives a strobe in cycle 0
+          pins.rst_n = 1;
+          origin = bench_cycle + 1;
+          reset_models();
+          foreach (corr.dump_lengths[p]) corr.dump_lengths[p] = 1;
+          in_reset = 0;
+
+          // Read the sample counter once the baseband strobe of sample 0 has passed
+          while (now() < 2) wait_cycles(1);
+          item = '{write: 0, address: regs.address("TIME_SAMPLE_LO"), strobe: 4'h0, default: 0};
+          apb.transfer(item);
+          u = item.setup_cycle + 1 - origin;
+          $display("[%0d] TIME_SAMPLE_LO read in cycle %0d: %0d", now(), u, item.data);
+          expect_equal($sformatf("TIME_SAMPLE_LO in cycle %0d (lag %0d, reset %0d cycles)", u, lag, length), item.data,
+                       apply_index(u - 1));
+          checks++;
+          if (apply_index(u - 1) != 1)
+            fail($sformatf("TIME_SAMPLE_LO read in cycle %0d does not count sample 0 alone", u));
+          regs.read("TIME_CYCLE_LO", data, refused);
+          expect_equal("TIME_CYCLE_LO in its first access cycle", data, last_access() - 1);
+          read_expect("FE_OVERRUN_COUNT", 0, "after reset");
+
+          // Take a record on sample 60 with four channels running, whose stamp must be cycle 300
+          start_reset_traffic();
+          arm_oneshot(64'd60, refused);
+          if (refused) fail("one-shot epoch on sample 60 refused");
+          wait_record(64'd60);
+          read_record(words);
+          expect_equal("stamp of sample 60", longint'({words[5], words[4]}), 300);
+          void'(check_record(words, taken.pop_front()));
+        end
+      end
     endtask
 
     // A channel idle and FIFO flushes alone in mid-traffic
