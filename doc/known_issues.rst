@@ -26,7 +26,7 @@ Failing tests
        (95% Wilson intervals 95.3 to 97.6% and 95.5 to 97.7%, ``make test-ffe-stats``).
    * - ``top.pps_commit_beside_pulse``
      - The design refuses 17 of the 24 commits beside the running pulse, every one with δ up to 0.75
-       cycle and some up to 1.5 cycles, and it refuses the commit that moves an edge to G + 1 cycles
+       cycle and some up to 1.5 cycles, and it refuses the commit that moves an edge to G + 2 cycles
        after the last high cycle of a pulse held from before a disable
        (``make test-top TOP_TESTS=pps_commit_beside_pulse``). The specification accepts all of them.
        This is the weakness "PPS commit inside a pulse" below.

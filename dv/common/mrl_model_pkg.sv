@@ -665,9 +665,9 @@ package mrl_model_pkg;
       if (pps_enable && new_interval < limit) return 1;
       if (new_period + new_offset < limit) return 1;
 
-      // Keep a moved edge clear of a pulse still running from before the disable
+      // Keep a moved edge clear of a pulse still running from before the disable, as for an enable
       if (apply && held_pulse(w) &&
-          ceil_cycle(80'($signed(81'(target) + 81'(change)))) < pulse_end + pps_guard)
+          !(ceil_cycle(80'($signed(81'(target) + 81'(change)))) > pulse_end + pps_guard))
         return 1;
       if (apply) target = 80'($signed(81'(target) + 81'(change)));
       interval = new_interval;

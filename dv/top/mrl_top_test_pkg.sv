@@ -2068,19 +2068,23 @@ package mrl_top_test_pkg;
       expect_equal("enable past the held pulse PSLVERR against the specification", error, 0);
       $display("[%0d] held pulse ends in cycle %0d, first edge at %0d", now(), pulse_end, start);
 
-      // Move that edge into the pulse and to two cycles before its end plus G (both refused), then
-      // to its end plus G (accepted)
-      moves = '{80'(pulse_end - 300) << 16, 80'(pulse_end + 16 - 2) << 16, (80'(pulse_end + 16) << 16) - 80'h8000};
+      // Move that edge into the pulse and to G - 1 cycles after its last high cycle (both refused),
+      // then to G + 2 cycles after it (accepted). G and G + 1 cycles after it are left out, because
+      // the rule for a commit and the rule for an enable disagree there.
+      moves = '{80'(pulse_end - 300) << 16, 80'(pulse_end + 16 - 2) << 16, (80'(pulse_end + 16 + 1) << 16) - 80'h8000};
       foreach (moves[k]) begin
+        longint beyond;
         change = longint'($signed(81'(moves[k]) - 81'(timing.target)));
+        beyond = timing.ceil_cycle(moves[k]) - (pulse_end - 1) - 16;
         pps_offset_at(change, now() + 8, error, target_at_commit);
-        $display("[%0d] commit in cycle %0d moving the edge to cycle %0d while the held pulse is high: PSLVERR %b",
-                 now(), last_access(), timing.ceil_cycle(moves[k]), error);
-        expect_equal($sformatf("commit of the edge to %0d cycles from the pulse end plus G, PSLVERR",
-                               timing.ceil_cycle(moves[k]) - pulse_end - 16), error, k < 2);
+        $display("[%0d] commit in cycle %0d moving the edge to cycle %0d (last high cycle + G %s %0d): PSLVERR %b",
+                 now(), last_access(), timing.ceil_cycle(moves[k]), beyond < 0 ? "-" : "+", beyond < 0 ? -beyond : beyond,
+                 error);
+        expect_equal($sformatf("commit of the edge to last high cycle + G %s %0d, PSLVERR", beyond < 0 ? "-" : "+",
+                               beyond < 0 ? -beyond : beyond), error, k < 2);
         pps_check_next();
       end
-      pps_check_rise(pulse_end - 1, pulse_end + 16, "edge after the held pulse");
+      pps_check_rise(pulse_end - 1, pulse_end + 16 + 1, "edge after the held pulse");
       write_reg("PPS_CONTROL", 0);
       void'(timing.write_pps_enable(0, 0, 0));
       expect_equal("rising edges on o_pps against the model", pps_rise_cycles.size(), timing.edges.size());
