@@ -22,7 +22,8 @@ them alone.
 
 Each test prints progress lines, then ``PASS top.<name>`` or ``FAIL top.<name>: <reason>``. A cycle
 watchdog prints ``FAIL top.watchdog`` if one test runs for more than 6,000,000 cycles. Assertions in the RTL are enabled, and a failed
-assertion stops the run.
+assertion stops the run. ``make test-top`` then prints ``FAIL top.<name>: simulation ended without a
+result`` for the test that was running, and the tests after it in the list do not run.
 
 Components
 ----------
@@ -356,6 +357,32 @@ Tests
      - ``o_pready`` in the third access cycle (two wait states) for writes of ``PPS_PERIOD_HI`` and
        ``PPS_OFFSET_HI``, accepted and refused, with PPS disabled and enabled
      - APB, PPS
+   * - pps_commit_beside_pulse
+     - Width 20, guard 16 and a period of 300.25 cycles. An offset commit that completes in an edge
+       cycle c, in c + 1 or in c + 2 moves the next target to 36 + δ cycles after the previous one,
+       for δ from 0 to 1.75 cycles in steps of 0.25 (24 commits). Every commit must be accepted,
+       the next rise of ``o_pps`` must come in the cycle that the model gives, at least 36 cycles
+       after c, and ``PPS_NEXT``, ``PPS_EDGE``, ``PPS_RESIDUAL`` and ``SCHEDULED`` must equal the
+       model. Then the width is set to 1,000, PPS is disabled 100 cycles into a pulse and enabled
+       again with its first edge 217 cycles after the pulse's last high cycle. While that pulse is
+       still high, commits that move the edge into the pulse or to G − 1 cycles after its last high
+       cycle must be refused, and one that moves it to G + 2 cycles after that cycle (residual
+       0x8000) must be accepted, with the rise of ``o_pps`` in that cycle. Edges G and G + 1 cycles
+       after the last high cycle are not tested. The specification refuses such a commit if the
+       edge would fall "before the end of that pulse plus G". With the end read as the last high
+       cycle, that accepts both edges, and with the end read as the cycle after it, it refuses the
+       first. The enable rule of the same paragraph refuses a first edge in either cycle, and the
+       model follows it
+     - PPS
+   * - reset_strobe
+     - Four channels run in track at random rates with strobes one in five. ``i_rst_n`` is pulled low
+       1, 2 or 3 cycles after an accepted strobe and held for 1 to 6 cycles (18 resets), and the
+       bench drives a strobe in cycle 0 after each. ``TIME_SAMPLE_LO`` read in cycle 4 must count
+       that strobe alone, ``TIME_CYCLE_LO`` must equal its access cycle and ``FE_OVERRUN_COUNT``
+       must read 0. Four channels are then started again, and a one-shot epoch on sample 60 must
+       carry stamp 300 and match the model in every word. No RTL assertion may fire, so a fired one
+       fails the test. The test is the last of the list, because such a failure ends the run
+     - reset
 
 Register header check
 =====================
