@@ -965,11 +965,6 @@ Known failures
 
 ``handover_rate`` fails with 94 of 100 trials within 20 Hz, as explained above.
 
-``late_start`` fails because the unit's assertion ``a_start_in_future`` stops the simulation when
-the start command is sent after its start sample. The interface specification allows H below 64
-and states that the result is a late start with outcome LATE. ``late_outcome`` shows that the
-outcome and ``o_failed`` are otherwise correct.
-
 Dump engine pick in four-state simulation
 =========================================
 
