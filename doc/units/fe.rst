@@ -110,6 +110,10 @@ Assertion                  Module                 Checks
 ``a_index_step``           ``mrl_fe``             ``i_bb_index`` advances by one per sample
 ========================== ====================== ===============================================
 
+``a_accept_spacing`` and ``a_index_step`` look back up to five cycles, but never past the last
+reset. The first strobe after a reset is accepted however soon it follows a strobe accepted before
+the reset, and its index is 0.
+
 Ownership proof
 ---------------
 

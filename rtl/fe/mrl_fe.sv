@@ -104,6 +104,19 @@ module mrl_fe
   );
 
 `ifndef SYNTHESIS
+  localparam int SINCE_RESET_W = $clog2(FRAME_CYCLES + 1);
+
+  logic [SINCE_RESET_W-1:0] since_reset_r;
+
+  // Count cycles since reset, up to the longest look-back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != SINCE_RESET_W'(FRAME_CYCLES)) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+  end
+
   // Baseband exactly FE_LATENCY cycles after the accepted strobe
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bb_valid |-> $past(
@@ -117,8 +130,10 @@ module mrl_fe
   else $error("mrl_fe: accepted strobe without baseband %0d cycles later", FE_LATENCY);
 
   // Index advances by one a sample
+  // Never look back past a reset, because the index restarts at 0 after it.
   a_index_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bb_valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_bb_valid && since_reset_r >= SINCE_RESET_W'(FRAME_CYCLES) && $past(
       o_bb_valid, FRAME_CYCLES
   ) |-> i_bb_index == $past(
       i_bb_index, FRAME_CYCLES

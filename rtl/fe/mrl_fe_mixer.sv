@@ -103,10 +103,29 @@ module mrl_fe_mixer
   assign o_bb = bb_r;
 
 `ifndef SYNTHESIS
+  localparam int LOOKBACK = FRAME_CYCLES - 1;
+  localparam int SINCE_RESET_W = $clog2(LOOKBACK + 1);
+
+  logic [SINCE_RESET_W-1:0] since_reset_r;
+
+  // Count cycles since reset, up to the longest look-back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= '0;
+    end else if (since_reset_r != SINCE_RESET_W'(LOOKBACK)) begin
+      since_reset_r <= since_reset_r + 1'b1;
+    end
+  end
+
   // Accepted strobes at least a frame apart
+  // Never look back past a reset, because the first strobe after it is accepted however soon it
+  // follows one accepted before it.
   for (genvar distance = 1; distance < FRAME_CYCLES; distance++) begin : g_spacing
     a_accept_spacing :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !$past(accept, distance))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept && since_reset_r >= SINCE_RESET_W'(distance) |-> !$past(
+        accept, distance
+    ))
     else $error("mrl_fe_mixer: accepted strobes %0d cycles apart", distance);
   end
 
