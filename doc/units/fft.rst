@@ -160,6 +160,9 @@ Assertion                                 Module                     Checks
 ``a_line_shifts_in``                      ``mrl_fft_delay``          flip-flop line takes every input
 ========================================= ========================== ========================================
 
+``a_outputs_held`` is checked from the second cycle after a reset, because the reset moves the held
+``o_index`` of a transform that was being read out.
+
 Verification
 ------------
 

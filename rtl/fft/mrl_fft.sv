@@ -242,6 +242,17 @@ module mrl_fft #(
     else $fatal(1, "mrl_fft: LOG2_POINTS %0d outside 3 to 11", LOG2_POINTS);
   end
 
+  logic since_reset_r;
+
+  // Count cycles since reset, up to one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      since_reset_r <= 1'b0;
+    end else begin
+      since_reset_r <= 1'b1;
+    end
+  end
+
   a_valid_flush_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && i_flush))
   else $error("mrl_fft: i_valid and i_flush together");
@@ -279,8 +290,9 @@ module mrl_fft #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !overflow)
   else $error("mrl_fft: a stage saturated");
 
+  // Never look back past a reset, because the reset moves the held index.
   a_outputs_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid |-> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid && since_reset_r |-> $stable(
       {o_re, o_im, o_index}
   ))
   else $error("mrl_fft: an output changed between output points");
