@@ -125,6 +125,17 @@ module mrl_tts_dmtd_beat
   assign o_lost    = lost_r;
 
 `ifndef SYNTHESIS
+  logic since_enable_r;
+
+  // Count cycles since reset or disable, up to one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      since_enable_r <= 1'b0;
+    end else begin
+      since_enable_r <= 1'b1;
+    end
+  end
+
   // A declared run never exceeds the threshold
   property p_run_below_glitch;
     @(posedge i_clk) disable iff (!i_rst_n || !i_enable) run_r < i_glitch;
@@ -140,8 +151,9 @@ module mrl_tts_dmtd_beat
   assert property (p_edge_spacing);
 
   // A beat is lost only after a silence of the full limit
+  // Never look back past a reset or a disable, because both raise the lost flag.
   property p_lost_after_silence;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_enable) $rose(
+    @(posedge i_clk) disable iff (!i_rst_n || !i_enable) since_enable_r && $rose(
         lost_r
     ) |-> $past(
         silence_r == i_lost_limit

@@ -332,3 +332,6 @@ Property                     Meaning
 ``p_take_once``              the handshake's destination takes a request once
 ``p_ack_needs_req``          the acknowledge only rises after a request was seen
 ============================ ==========================================================================
+
+``p_lost_after_silence`` is not checked in the first cycle after a reset or a disable of the beat,
+because both raise the lost flag.
