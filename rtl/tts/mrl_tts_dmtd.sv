@@ -304,6 +304,27 @@ module mrl_tts_dmtd
   assign o_mismatch        = mismatch_level;
 
 `ifndef SYNTHESIS
+  logic [7:0] core_resets_r;
+  logic [7:0] core_resets_seen_r[2];
+  logic       core_quiet;
+
+  // Count core reset cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      core_resets_r <= core_resets_r + 1'b1;
+    end
+  end
+
+  // Keep the counts of the last two helper cycles
+  always_ff @(posedge i_clk_dmtd) begin
+    core_resets_seen_r[0] <= core_resets_r;
+    core_resets_seen_r[1] <= core_resets_seen_r[0];
+  end
+
+  // Skip the field checks for two helper cycles after a core reset edge, because the reset moves
+  // the fields while the helper can still start a run from a request synchronized before it.
+  assign core_quiet = core_resets_r == core_resets_seen_r[1];
+
   // A result reaches the core at most once per beat
   property p_result_spacing;
     @(posedge i_clk) disable iff (!i_rst_n) o_result_valid |=> !o_result_valid;
@@ -322,7 +343,7 @@ module mrl_tts_dmtd
 
   // The copied fields hold for the whole run
   property p_fields_held;
-    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) running_r |-> $stable(
+    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) running_r && core_quiet |-> $stable(
         {k_r, m_r, glitch_r}
     );
   endproperty
@@ -331,7 +352,7 @@ module mrl_tts_dmtd
 
   // The copy matches the register when it is taken
   property p_fields_copied;
-    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) $rose(
+    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) core_quiet && $rose(
         running_r
     ) |-> {k_r, m_r, glitch_r} == {ctrl_k, ctrl_m, ctrl_glitch};
   endproperty

@@ -335,3 +335,6 @@ Property                     Meaning
 
 ``p_lost_after_silence`` is not checked in the first cycle after a reset or a disable of the beat,
 because both raise the lost flag.
+``p_fields_held`` and ``p_fields_copied`` are not checked in the two helper cycles after a core reset
+edge, because the core reset moves the fields while the helper can still start a run that the core
+requested before the reset.
