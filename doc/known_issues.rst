@@ -24,14 +24,6 @@ Failing tests
        level, so 20 Hz is 2.2 standard deviations and about 97% is expected. The fixed seed gives 94
        (RMS error 9.5 Hz). Two runs of 1,000 trials with fresh seeds put 966 and 968 within 20 Hz
        (95% Wilson intervals 95.3 to 97.6% and 95.5 to 97.7%, ``make test-ffe-stats``).
-   * - ``top.reset_strobe``
-     - The strobe in cycle 0 after a reset fires ``a_accept_spacing`` of ``mrl_fe_mixer`` when 3 or 4
-       cycles separate it from the last strobe accepted before the reset, and ``a_index_step`` of
-       ``mrl_fe`` when 5 cycles do, because their ``$past`` windows reach back across the reset. The
-       first reset of the test (1 cycle long, 1 cycle after the strobe) already stops the simulation,
-       so ``make test-top`` reports the test as ended without a result. A run of the bench binary
-       with ``+verilator+error+limit+1000`` lets the simulation go past the assertions. In that run
-       an assertion fired after 5 of the 18 resets, and every other check of the test passed.
    * - ``tts.helper_mismatch``
      - Fails on its first limit: ``DMTD_REF_PERIOD`` reads 1,020 for a reference beat period of 1,024
        helper cycles, against the ±2 cycles the bench set before its first run. The clocks carry
