@@ -192,6 +192,11 @@ Weaknesses and untested paths
        pair of dumps ends at 61 ms. Channel 1 of that test loses lock through noise, with a chance of
        about 0.05% per seed of no loss by the check, and ``top.lock_lost_defaults`` has about a 0.5%
        chance per seed that neither flag falls within its window. Both were run on the default seed.
+   * - Loop status read across a reset
+     - A loop status read requests its word in the setup phase, and the request is gated by the reset.
+       If the reset ends between the setup and the access phase of such a read, the access completes
+       with a word that was never requested, and ``p_status_requested`` of ``mrl_csr_loop`` would
+       fire. Found by reading the assertions, not tested.
    * - Register tests without traffic
      - The read-back and wait-state tests still run with the sample stream stopped.
        ``top.reg_refusal_traffic`` repeats the refusals while channels track and epochs and PPS edges
