@@ -365,14 +365,10 @@ Tests
        after c, and ``PPS_NEXT``, ``PPS_EDGE``, ``PPS_RESIDUAL`` and ``SCHEDULED`` must equal the
        model. Then the width is set to 1,000, PPS is disabled 100 cycles into a pulse and enabled
        again with its first edge 217 cycles after the pulse's last high cycle. While that pulse is
-       still high, commits that move the edge into the pulse or to G − 1 cycles after its last high
-       cycle must be refused, and one that moves it to G + 2 cycles after that cycle (residual
-       0x8000) must be accepted, with the rise of ``o_pps`` in that cycle. Edges G and G + 1 cycles
-       after the last high cycle are not tested. The specification refuses such a commit if the
-       edge would fall "before the end of that pulse plus G". With the end read as the last high
-       cycle, that accepts both edges, and with the end read as the cycle after it, it refuses the
-       first. The enable rule of the same paragraph refuses a first edge in either cycle, and the
-       model follows it
+       still high, commits that move the edge into the pulse or to G − 1, G or G + 1 cycles after its
+       last high cycle must be refused, and one that moves the target one 2^-16 cycle past G + 1
+       cycles after that cycle (edge G + 2 cycles after it, residual 0xFFFF) must be accepted, with
+       the rise of ``o_pps`` in that cycle
      - PPS
    * - reset_strobe
      - Four channels run in track at random rates with strobes one in five. ``i_rst_n`` is pulled low

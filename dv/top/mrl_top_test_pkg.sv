@@ -2000,7 +2000,7 @@ package mrl_top_test_pkg;
     task test_pps_commit_beside_pulse();
       longint period, start, change, edge_cycle, expected_edge, pulse_end;
       bit [79:0] target_at_commit, moved;
-      bit [79:0] moves[3];
+      bit [79:0] moves[5];
       bit error;
       int refused;
       reset_dut(4);
@@ -2068,10 +2068,15 @@ package mrl_top_test_pkg;
       expect_equal("enable past the held pulse PSLVERR against the specification", error, 0);
       $display("[%0d] held pulse ends in cycle %0d, first edge at %0d", now(), pulse_end, start);
 
-      // Move that edge into the pulse and to G - 1 cycles after its last high cycle (both refused),
-      // then to G + 2 cycles after it (accepted). G and G + 1 cycles after it are left out, because
-      // the rule for a commit and the rule for an enable disagree there.
-      moves = '{80'(pulse_end - 300) << 16, 80'(pulse_end + 16 - 2) << 16, (80'(pulse_end + 16 + 1) << 16) - 80'h8000};
+      // Move that edge into the pulse and to G - 1, G and G + 1 cycles after its last high cycle (all
+      // refused), then one 2^-16 cycle past the bound, to G + 2 cycles after it (accepted)
+      moves = '{
+          80'(pulse_end - 300) << 16,
+          80'(pulse_end + 16 - 2) << 16,
+          80'(pulse_end + 16 - 1) << 16,
+          80'(pulse_end + 16) << 16,
+          (80'(pulse_end + 16) << 16) + 80'h1
+      };
       foreach (moves[k]) begin
         longint beyond;
         change = longint'($signed(81'(moves[k]) - 81'(timing.target)));
@@ -2081,7 +2086,7 @@ package mrl_top_test_pkg;
                  now(), last_access(), timing.ceil_cycle(moves[k]), beyond < 0 ? "-" : "+", beyond < 0 ? -beyond : beyond,
                  error);
         expect_equal($sformatf("commit of the edge to last high cycle + G %s %0d, PSLVERR", beyond < 0 ? "-" : "+",
-                               beyond < 0 ? -beyond : beyond), error, k < 2);
+                               beyond < 0 ? -beyond : beyond), error, k < 4);
         pps_check_next();
       end
       pps_check_rise(pulse_end - 1, pulse_end + 16 + 1, "edge after the held pulse");
