@@ -164,6 +164,7 @@ package mrl_top_env_pkg;
       mrl_init_monitor_pkg::inits.delete();
       update_log.delete();
       pps_rise_cycles.delete();
+      pps_edges_seen = 0;
       corr.dumps.delete();
       popped.delete();
       last_pps = 0;
