@@ -143,35 +143,28 @@ the budgets of chip ports, so paths from an input to an output have 4.887 ns.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 24 24
+   :widths: 60 40
 
    * - Figure
-     - Refusal in the completing cycle
-     - Registered refusal
+     - Value
    * - Cells, every module of ``mrl_time``
-     - 23,748
-     - 24,127
+     - 23,835
    * - Flops
-     - 1,980
-     - 1,789
+     - 1,790
    * - Cell area
-     - 0.300 mm²
-     - 0.300 mm²
+     - 0.297 mm²
    * - Worst setup slack, as mapped
-     - −0.235 ns
-     - 1.183 ns
+     - 0.798 ns
    * - Worst setup slack after buffering
-     - −0.505 ns (``u_pps/pps_horizon_r`` to ``o_reg_error``)
-     - 1.647 ns (``i_reg_addr`` to ``u_pps/commit_delta_r``)
+     - 1.702 ns (``i_bb_valid`` to ``o_reg_error``)
+   * - Setup endpoints under 1.222 ns, as mapped
+     - 14
    * - Setup endpoints under 1.222 ns after buffering
-     - 55
      - 0
 
-The first column is the unit as released, synthesized with the clock period not yet passed to ABC.
-Its failing path ran from the horizon register through the pulse end sum of the enable refusal, not
-through the commit check. After buffering, the worst path into ``o_reg_error`` of the second column
-starts at ``i_bb_valid`` (1.70 ns, the epoch control refusal), and no register of the commit judge
-is among the 20 worst endpoints.
+The endpoints under the margin as mapped are all paths from ``i_reg_addr`` to ``o_reg_error`` or
+``o_reg_rdata``, whose unbuffered fanout buffering removes. The worst path after buffering is the
+epoch control refusal, and no register of the commit judge is among the 20 worst endpoints.
 
 Proof
 -----
