@@ -121,13 +121,13 @@ at macro pins are expected at this stage.
 Measured figures
 ----------------
 
-The figures below come from one call of ``make synth`` on the sources with the registered PPS
-refusal and the period set as ``clk_period``, started on 20 December 2026 at 23:08 UTC. The flow's
-synthesis step took 4,833 s of wall time on 2 cores (``taskset -c 6,7``) of a machine shared with
-other jobs at a load average of about 15, and the whole target 5,264 s.
+The figures below come from one call of ``make synth`` on the sources of this release, started on
+21 December 2026 at 13:03 UTC. The flow's synthesis step took 3,957 s of wall time on 2 cores
+(``taskset -c 2,3``) of a machine shared with other jobs at a load average of about 8, and the whole
+target 4,363 s.
 
-Cells by unit (local cells of every module under each top-level instance, macros and macro wrappers
-excluded), summed from the per-module statistics in ``build/synth/synth_stat.txt``:
+Cells by unit (local cells of every module under each top-level instance, with the SRAM macros
+counted as one cell each), summed from the per-module statistics in ``build/synth/synth_stat.txt``:
 
 .. list-table::
    :header-rows: 1
@@ -138,50 +138,46 @@ excluded), summed from the per-module statistics in ``build/synth/synth_stat.txt
      - Flops
      - Cell area (mm²)
    * - ``u_acq`` (with both FFTs and the cross-correlation check)
-     - 203,153
+     - 203,448
      - 20,196
-     - 2.920
+     - 2.927
    * - ``u_corr``
-     - 138,560
+     - 136,997
      - 22,751
-     - 2.509
+     - 2.493
    * - ``u_loop``
-     - 41,676
-     - 6,086
-     - 0.725
+     - 41,862
+     - 6,091
+     - 0.729
    * - ``u_ffe``
-     - 31,245
+     - 31,246
      - 2,231
-     - 0.392
+     - 0.391
    * - ``u_time``
-     - 23,662
-     - 1,706
-     - 0.292
+     - 23,388
+     - 1,707
+     - 0.289
    * - ``u_csr``
-     - 16,336
+     - 16,291
      - 3,038
-     - 0.298
+     - 0.295
    * - ``u_fe``
-     - 3,167
+     - 3,173
      - 339
      - 0.044
    * - ``mrl_top`` and small modules
-     - 3,909
+     - 3,838
      - 1,037
-     - 0.090
+     - 0.089
    * - Total
-     - 461,708
-     - 57,384
-     - 7.270
+     - 460,243
+     - 57,390
+     - 7.256
 
-The 31 SRAM macros add 4.103 mm², so the design takes 11.37 mm² before placement. The flow counts
-461,801 cells, which includes the 93 cells of the macro wrappers, against the area target of
-520,000 cells. ``mrl_fe`` and ``mrl_fe_snap_ram`` are below the flow's keep size, so the cells of
-the snapshot read register are counted under ``mrl_top``. The previous run, on the sources with the
-refusal decided in the completing cycle and ABC given no period, gave 461,547 cells and 57,575 flops,
-with 23,643 cells and 1,897 flops in ``u_time``. The run before the last area cuts gave 563,766 cells
-and 67,320 flops, and an earlier run, before the twiddle tables, the loop channel state and the
-result table were reduced, gave 744,084 cells and 80,278 flops.
+The cell area leaves out the macros. The 31 SRAM macros add 4.103 mm², so the design takes
+11.36 mm² before placement, against the area target of 520,000 cells. ``mrl_fe`` and
+``mrl_fe_snap_ram`` are below the flow's keep size, so the cells of the snapshot read register are
+counted under ``mrl_top``.
 
 SRAM macros:
 
@@ -233,8 +229,8 @@ Slow corner timing:
      - As mapped
      - After ``repair_design -pre_placement``
    * - Worst setup slack
-     - 1.378 ns
-     - 1.397 ns
+     - 1.760 ns
+     - 1.396 ns
    * - Total negative setup slack
      - 0
      - 0
@@ -248,28 +244,27 @@ Slow corner timing:
      - −0.728 ns
      - −0.728 ns
    * - Instances
-     - 461,801
-     - 505,776
+     - 460,243
+     - 503,793
 
 Every setup endpoint has more than the 1.222 ns margin (10% of the period), both as mapped and
-after buffering. The worst endpoint after buffering is ``o_pslverr`` at 1.397 ns, reached from
+after buffering. The worst endpoint after buffering is ``o_pslverr`` at 1.396 ns, reached from
 ``u_acq.u_results/ffe_prn_r`` through the handover request check of ``u_ffe`` and the response
-multiplexer of ``u_csr``, which is the refusal of a ``HO_REQUEST`` write. The next endpoints are the
-start index registers of ``u_corr`` channel 1, at 2.12 ns. Hold at the macro inputs fails by up to
-0.728 ns before clock tree synthesis (1,425 endpoints as mapped), as explained above, and is left to
+multiplexer of ``u_csr``, which is the refusal of a ``HO_REQUEST`` write. The next endpoints, at
+2.71 ns, are the snapshot read register of ``u_fe`` and the code phase registers of the handover
+start in ``u_ffe``. Hold at the macro inputs fails by up to
+0.728 ns before clock tree synthesis (1,424 endpoints as mapped), as explained above, and is left to
 the hold repair of the layout.
 
 PPS commit refusal
 ------------------
 
-The previous full run missed the clock at one endpoint, ``o_pslverr`` reached from
-``u_time.u_pps/pps_horizon_r``, by 0.266 ns after buffering. ``make synth-unit UNIT=mrl_time`` on those
-sources shows that this path ran through the pulse end sum of the enable refusal. The commit
-refusal was also decided in its completing cycle then. In the sources measured above a
-period or offset commit takes two wait states and its decision is registered in the second access
+A period or offset commit takes two wait states and its decision is registered in the second access
 cycle, and the enable refusal is judged one cycle ahead and registered, as the Time unit chapter
-describes. No endpoint of ``u_time`` is among the 20 worst after buffering, so each has at least
-2.12 ns. The unit figures before and after the change are in the Time unit chapter, section Timing.
+describes. The in-pulse test of a commit compares the reach of the new target with the count of a
+pulse held from before an enable, with no adder in front of the compare. No endpoint of ``u_time``
+is among the 20 worst after buffering in the run above, so each has at least 2.71 ns. The unit
+figures are in the Time unit chapter, section Timing.
 
 Loop engine alone
 -----------------
