@@ -90,13 +90,11 @@ Missed or unmeasured targets
        32 PRNs detected is not measured. The figures are from ``make test-acq`` at seed 1. A run of this test alone gives slightly different ones,
        because the capture start index depends on the tests before it.
    * - Timing at 81.84 MHz, slow corner
-     - Met before placement. ``make synth`` with the PPS commit judged over two wait states and its
-       refusal registered gives 1.397 ns of worst setup slack after pre-placement buffering and no
-       endpoint under the 1.222 ns margin. That run used the sources of that change, before this
-       release's file splits and lock reset values were merged, and was not repeated on the merged
-       sources. No placed timing of the whole design meets setup (``pnr.mrl_top``).
+     - Met before placement. ``make synth`` on this release's sources gives 1.396 ns of worst setup
+       slack after pre-placement buffering and no endpoint under the 1.222 ns margin. No placed timing
+       of the whole design meets setup (``pnr.mrl_top``).
    * - Area
-     - Met. ``make synth`` gives 461,801 cells and 57,384 flops against the target of 520,000 cells,
+     - Met. ``make synth`` gives 460,243 cells and 57,390 flops against the target of 520,000 cells,
        with the flow's default ``SYNTH_MEMORY_MAX_BITS`` and no flop array over 4,096 bits.
    * - ``pnr.mrl_fe``
      - ``make pnr UNIT=mrl_fe`` on 20 December 2026, with the read data register, routed with no
