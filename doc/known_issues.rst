@@ -274,13 +274,6 @@ Weaknesses and untested paths
        its own captures, so the strong PRN's code phase and a weak candidate's code phase refer to
        different captures (up to about 1.6 samples of code drift over 0.3 s at the largest code
        Doppler, beyond the one sample that the check covers).
-   * - Area of the cross-correlation check
-     - Reduced, second attempt. ``make synth-acq`` gives 18,990 cells and 2,190 flops for
-       ``mrl_acq_xcorr``, ``mrl_acq_cand`` and ``mrl_acq_leak`` together, against 34,746 cells and
-       3,600 flops in the last full ``make synth`` (Synthesis and timing, section on one unit
-       alone). The whole design has not been synthesized again since, so the cut of about 15,800
-       cells is not yet measured against the 520,000-cell target. Hold at the macro inputs fails
-       before clock tree synthesis as before.
    * - Abort during the cross-correlation check
      - PRNs decided before the abort keep their new entries, and no entry is marked refined. No test
        aborts a search in this step.
