@@ -103,7 +103,7 @@ figure. The known issues list every missed target and open weakness. The figures
 | Use case or check | Target | Measured | Make target |
 |---|---|---|---|
 | Measurement epochs, 16 channels | bit-exact at 1,000 random epochs | 1,000 records bit-exact, half in closed loop (`top.measure`) | `make test` |
-| 1PPS edge and residual | edge on the predicted cycle, residual within 1/16 cycle | edges on the predicted cycle, residual equal to the model in 2^-16 cycle units (`top.pps`) | `make test` |
+| 1PPS edge and residual | edge on the predicted cycle, residual within 1/16 cycle | edges on the predicted cycle, residual equal to the model in 2^-16 cycle units (`top.pps`); 24 offset commits completing in an edge cycle or the two after it, each accepted with its next edge 36 to 37.75 cycles after the last, and commits beside a pulse held from before a disable refused up to G + 1 cycles after its last high cycle and accepted one 2^-16 cycle past that (`top.pps_commit_beside_pulse`) | `make test` |
 | Cold search, 32 PRNs x 21 bins, 1 ms, N = 1 | 40 ms after the snapshot | 35.59 ms (2,912,513 cycles), 8 PRNs detected, check off (`acq.cold_timing`); 36.69 ms with 12 satellites, 11 PRNs detected and the check on (`acq.cold_timing_check`) | `make test` |
 | Search at 1 ms x 10, 32 PRNs x 21 bins | reported | 338.3 ms (27,687,169 cycles) (`acq.search_time_10`) | `make test-acq-stats` |
 | Detection at 42 dB-Hz, 1 ms x 10 | at least 90% of 40 trials | 40 of 40 (`acq.detect_stats`) | `make test-acq-stats` |
@@ -111,11 +111,13 @@ figure. The known issues list every missed target and open weakness. The figures
 | Satellite 20 dB stronger, 10 ms and 1 ms coherent | no leak reported as a PRN, the weak satellite found | leaks demoted at 10 and 1 ms (`acq.strong_xcorr`, `acq.strong_xcorr_1ms`), weak satellite found at 10 ms (`acq.strong_with_weak`) and missed at 1 ms after two attempts (`acq.strong_with_weak_1ms`, listed) | `make test` |
 | Acquisition map against NumPy | agreement | peak-normalized difference 0.028 against a bound of 0.05, same peak (`acq.numpy_map`) | `make test` |
 | Register map, C header against the specification | every offset, field and reset value equal | 458 header names against 115 registers, no difference | `make lint` |
+| Reset in mid-traffic | the strobe in cycle 0 after a reset accepted as sample 0, no assertion fired | 18 resets of 1 to 6 cycles placed 1 to 3 cycles after an accepted strobe, each strobe in cycle 0 counted as sample 0, with assertions on (`top.reset_strobe`) | `make test` |
 | Register map at the top | reset values, read-back, refusals and wait states as specified | all pass, including the refusals repeated with channels tracking and epochs and PPS edges running (`top.reg_reset`, `top.reg_readback`, `top.reg_refusal`, `top.reg_refusal_traffic`, `top.reg_wait_states`, `top.reg_pps_commit_wait`) | `make test` |
 | Code and carrier jitter, 35 to 45 dB-Hz, 0.5, 0.25 and 0.1 chip | within 25% of the thermal-noise formulas | carrier 1.04 to 1.09, code 0.93 to 1.05 times the formula (`loop.jitter`) | `make test` |
 | Handover frequency error at 42 dB-Hz | within 20 Hz in 95 of 100 trials | 94 of 100, RMS 9.5 Hz, missed after two attempts (`ffe.handover_rate`) | `make test` |
 | Handover rate over 1,000 trials at 42 dB-Hz, fresh seeds | reported beside the fixed-seed figure | 966 and 968 of 1,000 in two runs (95% intervals 95.3 to 97.6% and 95.5 to 97.7%); the summed-product estimate in the model gave 959 and 958 on the same trials, so the design keeps its estimator (`ffe.handover_stats`) | `make test-ffe-stats` |
 | Handover at 35, 38, 40 and 45 dB-Hz | reported | 45, 88, 89 and 100 of 100 within 20 Hz (`ffe.sweep_low`, `ffe.sweep_high`) | `make test` |
+| Handover pick in a four-state simulator | every channel picked in round-robin order, no unknown output | all 16 channels picked in order, alone and together, and a five-sum handover on all 16, in Icarus Verilog (`ffe_pick.order_all`, `ffe_pick.single`, `ffe_pick.wrap`, `ffe_pick.handover`) | `make test` |
 | Data bits through the whole block, dumps of 1, 2, 4, 5, 10 and 20 ms | bits and end samples as the generator's, no dump across a bit edge | every channel aligned, one whole bit per channel matched in sign and end sample (`top.data_bits_short`, `top.data_bits_long`) | `make test` |
 | Code cross-correlation, 32 PRNs | -65, -1 and 63 at 12.5%, 75% and 12.5% | only those values, at 11.72%, 74.99% and 13.29% (`corr.codes`) | `make test` |
 | Replica resolution at 0.1 chip, zero Doppler | sums change at every 1/1,024 chip step | no flat step in 63 steps of 1/256 chip (`corr.sweep`) | `make test` |
@@ -126,7 +128,7 @@ figure. The known issues list every missed target and open weakness. The figures
 | Test suite | all pass | 206 passed, 0 failed, with 2 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`), in a 6-core run of `.ci/run` on this release before two DDMTD period checks of the core's bench were restored to their first limits; those two now fail and are listed (`tts.helper_mismatch`, `tts.dmtd_sweep`) | `make test` |
 | Planted faults (30 mutants) | every one killed, at most two waived | 26 killed, 3 proven equivalent by `make formal` (rows 7, 13 and 19, row 19 at a reduced FFT size, listed), 1 waived as equivalent (row 17) | `make mutants` |
 | CI on 2 cores | aim of half an hour | 3,307 s (55 minutes), over the aim and inside CI's 60-minute budget for 2 cores, exit 0: lint 11 s, elab 11 s, test 1,101 s, formal 526 s, mutants 1,653 s | `taskset -c 0,1 bash .ci/run` |
-| Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 461,801 cells, 57,384 flops, 31 SRAM macros, 11.37 mm²; setup met after pre-placement buffering, worst 1.397 ns at `o_pslverr`, no endpoint under the 1.222 ns margin, with the PPS commit judged over two wait states and its refusal registered (run on the sources of that change, before this release's file splits and lock defaults) | `make synth` |
+| Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 460,243 cells, 57,390 flops, 31 SRAM macros, 11.36 mm²; setup met after pre-placement buffering, worst 1.396 ns at `o_pslverr`, no endpoint under the 1.222 ns margin | `make synth` |
 | Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on the `make synth` netlist, 1,265 cycles in 191 s | `make gate-sim` |
 | Layout, unit by unit and whole | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup met, hold −0.122 ns at the slow corner (listed); `mrl_loop` through global route with setup and hold met at both corners (0.035 ns slow setup); `mrl_fft` through clock tree synthesis with both met; the whole design placed, −5.737 ns setup at the slow corner after placement (listed); other units not laid out | `make pnr` |
 
