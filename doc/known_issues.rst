@@ -265,10 +265,6 @@ Weaknesses and untested paths
    * - Gate-level bench on the RTL
      - Verilator has only two states, so the X checks of ``make gate-sim GATE_NETLIST=rtl`` cannot
        fail. They are meaningful only on the netlist in Icarus.
-   * - Gate-level PPS edge
-     - The bench now requires ``o_pps`` to rise in exactly the predicted cycle. That check was run on
-       the RTL (``make gate-sim GATE_NETLIST=rtl``, 5 of 5 pass), not on a netlist, because no
-       ``make gate-sim`` on a new netlist was run.
    * - Leak prediction after a long search
      - A long search measures every detected PRN again on a fresh capture, and every phase 1 cell has
        its own captures, so the strong PRN's code phase and a weak candidate's code phase refer to
