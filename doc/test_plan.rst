@@ -1028,10 +1028,11 @@ baseband strobe comes one cycle in five with a running sample index, as from ``m
 
 Each test prints progress lines, then ``PASS acq.<name>`` or ``FAIL acq.<name>: <reason>``. A search
 that gives no ``o_done`` within 40,000,000 cycles fails its test, and the unit is then reset so that
-the next test can run. Assertions in the RTL are enabled, and a failed assertion stops the run, so the
-buffer ownership assertions of the design are checked in every test. ``test-acq`` ends with the NumPy
-map check. The CI set takes about 200 s of simulation on one core, and the build takes about 80 s on eight
-cores. ``test-acq-stats`` takes about 15 minutes when its four tests run in parallel.
+the next test can run. ``ACQ_SEARCH_LIMIT`` sets another limit, and the run prints the longest wait
+for ``o_done`` before its totals. Assertions in the RTL are enabled, and a failed assertion stops the
+run, so the buffer ownership assertions of the design are checked in every test. ``test-acq`` ends
+with the NumPy map check. The CI set takes about 200 s of simulation on one core, and the build takes
+about 80 s on eight cores. ``test-acq-stats`` takes about 15 minutes when its four tests run in parallel.
 
 Components
 ----------

@@ -103,6 +103,8 @@ module acq_tb;
   bit snap_running;
   int cancelled_requests;
   int last_request_ms;
+  longint search_limit;
+  longint longest_wait;
 
   always_ff @(posedge clk) begin
     longint next_sample;
@@ -264,15 +266,16 @@ module acq_tb;
   endtask
 
   task automatic wait_done(int first_done, output bit finished);
-    longint limit;
-    limit = cycle + SEARCH_CYCLE_LIMIT;
-    while (done_count == first_done && cycle < limit) @(negedge clk);
+    longint first_cycle;
+    first_cycle = cycle;
+    while (done_count == first_done && cycle < first_cycle + search_limit) @(negedge clk);
     finished = (done_count > first_done);
+    if (finished && cycle - first_cycle > longest_wait) longest_wait = cycle - first_cycle;
 
     // Report where the search stopped, then reset so that later tests can run
     if (!finished) begin
       log.error($sformatf("watchdog: no o_done within %0d cycles, phase %0d PRN index %0d bin %0d, lock %0b grant %0b",
-                          SEARCH_CYCLE_LIMIT, status.phase, status.prn, status.bin, snap_read_lock,
+                          search_limit, status.phase, status.prn, status.bin, snap_read_lock,
                           snap_read_granted));
       log.error($sformatf("%0d captures accepted, %0d refused, last request %0d ms", accepted_requests,
                           refused_requests, last_request_ms));
@@ -373,9 +376,12 @@ module acq_tb;
     total_failures = 0;
     if (!$value$plusargs("tests=%s", list)) list = "exact_basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("search_limit=%d", search_limit)) search_limit = SEARCH_CYCLE_LIMIT;
+    longest_wait = 0;
     split_list(list, names);
     reset_unit();
     foreach (names[k]) run_test(names[k], seed);
+    $display("acq: longest wait for o_done %0d cycles, limit %0d", longest_wait, search_limit);
     $display("acq: %0d tests, %0d failed", names.size(), total_failures);
     $finish;
   end

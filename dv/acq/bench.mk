@@ -13,6 +13,9 @@ ACQ_PORT_TESTS := result_ports,snap_cancel
 ACQ_TESTS ?= $(ACQ_UNIT_TESTS),$(ACQ_USE_CASE_TESTS),$(ACQ_CORNER_TESTS),$(ACQ_XCORR_TESTS),$(ACQ_PORT_TESTS)
 ACQ_STATS_TESTS ?= detect_stats,false_alarm_stats,search_time_10,long_refine
 
+# Cycles a search may take before it fails, empty for the bench's own 40,000,000
+ACQ_SEARCH_LIMIT ?=
+
 .PHONY: test-acq test-acq-stats acq-build
 
 acq-build:
@@ -26,6 +29,7 @@ test-acq: acq-build
 	@rm -f $(ACQ_BUILD)/map.txt $(ACQ_BUILD)/snapshot.txt $(ACQ_BUILD)/map_truth.txt
 	@echo "acq: running the simulation"
 	@$(ACQ_BUILD)/obj/Vacq_tb +tests=$(ACQ_TESTS) +seed=$(ACQ_SEED) +dump_dir=$(ACQ_BUILD) \
+	  $(if $(ACQ_SEARCH_LIMIT),+search_limit=$(ACQ_SEARCH_LIMIT)) \
 	  | tee $(ACQ_BUILD)/sim.log; sim=$${PIPESTATUS[0]}; \
 	  python3 dv/acq/numpy_map_check.py $(ACQ_BUILD); check=$$?; \
 	  [ $$sim -eq 0 ] && [ $$check -eq 0 ] && ! grep -q '^FAIL ' $(ACQ_BUILD)/sim.log
