@@ -62,8 +62,8 @@ Mutants
 The mutant table holds deliberate test bugs, each applied to a copy of the repository. The row
 below is not killed by its test and has no equivalence proof, so it is waived as equivalent, within
 the requirements' limit of two waivers. Rows 7, 13 and 19 also survive their tests, but
-``make formal`` proves them equivalent, as the test plan describes under Equivalence proofs. Row 13
-is judged by its proof alone and is not simulated by ``make mutants``.
+``make formal`` proves them equivalent, as the test plan describes under Equivalence proofs. Rows 7
+and 13 are judged by their proofs alone and are not simulated by ``make mutants``.
 
 .. list-table::
    :header-rows: 1
@@ -205,9 +205,10 @@ Weaknesses and untested paths
        ``top.reg_refusal_traffic`` repeats the refusals while channels track and epochs and PPS edges
        run.
    * - Mutant row 33
-     - Killed only by the acquisition bench's watchdog of 40 million cycles. Its run took 798 s in the
-       last CI run, and two runs of this release on a loaded machine passed the 900 s limit of a row,
-       which would count as a failure to run, not as a kill.
+     - Killed only by the acquisition bench's search watchdog, which the mutant runs set to
+       17,000,000 cycles. ``make test-acq`` keeps the bench's 40,000,000 cycles and so does not check
+       that limit. A test added with a longer search would fail in the acquisition rows that reach it
+       and count as their kill, so the limit in ``scripts/mutants.py`` must then be raised.
    * - Concurrent assertions in the acquisition proofs
      - The formal front end drops concurrent assertions, so ``code_order`` proves only the immediate
        ones. The ``a_*`` assertions of the acquisition units are checked in simulation only.

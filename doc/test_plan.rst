@@ -1434,7 +1434,14 @@ a column is narrowed from ``top.*`` or the like only when that test killed the r
 whole bench (row 29 by ``top.hold_reset``, row 33 by ``acq.exact_basic``), or for a row judged by
 its proof alone. The handover and loop benches print each result as
 soon as its test ends, so a failure is seen without waiting for the other tests. Rows run as many
-at a time as there are cores, up to four, and the longest rows start first.
+at a time as there are cores, up to four, and the rows of benches with long rows start first.
+
+Rows of the acquisition bench run with ``ACQ_SEARCH_LIMIT=17000000``, so a search without
+``o_done`` fails after 17,000,000 cycles instead of 40,000,000. Row 33 stops the search and is
+killed only by this watchdog. The longest wait for ``o_done`` in ``make test-acq`` is 12,968,424
+cycles, which leaves a margin of 31%, and every test of the bench passes with the limit. Row 21
+hangs the loop engine, so the loop bench's watchdog ends ``loop.random_seed2`` after 10,000,000
+cycles, and the bench reports that test as ended without a result, which is the kill.
 
 A row counts as run only when its bench built and printed results. A build failure, a crash without
 a result, or no result within 900 s of wall time is reported as a row that did not run. The target
@@ -1496,14 +1503,16 @@ average about 20), the target took 744 s with 14 jobs passed. ``mutant_7`` took 
 ``mutant_19`` 131 s.
 
 ``make mutants`` reports a survivor with a passing proof as ``SURVIVED, proven equivalent by
-formal.mutant_7`` and does not count it as open. A row whose ``simulate`` column in the proof table
+formal.mutant_19`` and does not count it as open. A row whose ``simulate`` column in the proof table
 reads ``no`` is not run at all. Its verdict is its proof, reported as ``not simulated, proven
 equivalent by formal.mutant_13``, and the test in its mutant row names the test that exercises the
-mutated line. Row 13 names ``acq.exact_basic``. Its run of the whole acquisition bench took 894 s of
-``make mutants`` in the last CI run without killing it. It looks for the result in ``build/formal``,
-and the result must be newer than the mutant table, the proof table, ``miter.py``, the rules file
-and the mutated file. Without such a result the row is reported as not proven, so you run ``make
-formal`` before ``make mutants``, as CI does.
+mutated line. Rows 7 and 13 are judged this way. Row 13 names ``acq.exact_basic``, and its run of the
+whole acquisition bench took 894 s of ``make mutants`` without killing it. Row 7 names
+``e2e.cold_start``, because the reset of every test runs its line, and its run of the whole
+end-to-end bench took 453 s of ``make mutants`` without killing it. ``make mutants`` looks for the
+result in ``build/formal``, and the result must be newer than the mutant table, the proof table,
+``miter.py``, the rules file and the mutated file. Without such a result the row is reported as not
+proven, so you run ``make formal`` before ``make mutants``, as CI does.
 
 Run time
 --------

@@ -33,9 +33,15 @@ TEST_LIST = {"top": "TOP_TESTS", "e2e": "E2E_TESTS", "acq": "ACQ_TESTS", "ffe": 
              "loop": "LOOP_TESTS", "tts": "TTS_TESTS", "tts_dmtd": "TTS_DMTD_TESTS",
              "tts_tod": "TTS_TOD_TESTS", "tts_stamp": "STAMP_TESTS", "tts_servo": "TTS_SERVO_TESTS"}
 
-# Rough seconds of one row on two cores, to start the longest rows first
-ROW_SECONDS = {"e2e": 400, "ffe": 280, "acq": 260, "top": 200, "loop": 180, "corr": 110, "fft": 30,
-               "tts": 200, "tts_stamp": 160, "tts_dmtd": 60, "tts_servo": 60, "tts_tod": 40}
+# Rough seconds of a bench's longest row on two cores, to start the longest rows first
+ROW_SECONDS = {"e2e": 260, "loop": 180, "ffe": 150, "acq": 140, "corr": 120, "fft": 70, "top": 40,
+               "tts": 40, "tts_stamp": 20, "tts_dmtd": 15, "tts_servo": 15, "tts_tod": 10}
+
+# Make variables that every row of a bench runs with
+# Give the acquisition rows a search limit of 17,000,000 cycles instead of the bench's 40,000,000,
+# because a fault that stops the search is killed only by that watchdog. The longest wait for o_done
+# in make test-acq is 12,968,424 cycles, so the limit leaves a margin of 31%.
+ROW_VARIABLES = {"acq": ["ACQ_SEARCH_LIMIT=17000000"]}
 
 # Operators in a fixed order: old text, new text
 OPERATORS = [
@@ -312,7 +318,7 @@ def run_one(build, tracked, row, build_jobs):
     bench = row["test"].split(".", 1)[0]
     lines.append(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['new']}', ran test-{bench}")
     command = ["make", "--no-print-directory", f"test-{bench}", f"BUILD_JOBS={build_jobs}"]
-    command += narrowed_tests(row["test"])
+    command += narrowed_tests(row["test"]) + ROW_VARIABLES.get(bench, [])
     lines[-1] += f" {' '.join(command[3:])}"
     environment = dict(os.environ)
     if shutil.which("ccache"):
