@@ -1401,12 +1401,15 @@ Nothing in the run depends on the number of cores. ``make test`` runs as many be
 ``TEST_JOBS`` says. By default this is the number of cores up to two and about a third of them on
 larger machines. The cores are shared among the running benches as Verilator build jobs
 (``BUILD_JOBS``). The benches start longest first, in the order e2e, ffe, acq, top, loop, corr and
-fft, and are reported in name order. You can set both variables on the command line:
+fft, and are reported in name order. ``make formal`` runs ``FORMAL_JOBS`` SymbiYosys jobs at once,
+one per core by default, and prints each result as its job ends. You can set these variables on the
+command line:
 
 .. code-block:: sh
 
    make test TEST_JOBS=1                     # one bench at a time
    make test-top BUILD_JOBS=4                # one bench with four build jobs
+   make formal FORMAL_JOBS=1                 # one proof at a time
 
 The long statistical and multi-seed runs (``make test-acq-stats``, ``make test-e2e-long``) are make
 targets of their own and are not part of CI.

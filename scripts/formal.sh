@@ -4,6 +4,7 @@ set -u
 out=${1:-build/formal}
 mkdir -p "$out"
 export TMPDIR=/tmp
+jobs_max=${FORMAL_JOBS:-$(nproc)}
 passed=0
 failed=0
 
@@ -31,15 +32,39 @@ for id in $ids; do
   fi
 done
 
-for job in "${jobs[@]}"; do
+# Run one job and leave its result line beside its folder
+run_job() {
+  local job=$1 name start
   name=$(basename "$job" .sby)
-  echo "formal: running $job"
   start=$SECONDS
   if sby -f -d "$out/$name" "$job" >"$out/$name.log" 2>&1 && grep -q "DONE (PASS" "$out/$name.log"; then
-    echo "PASS formal.$name ($((SECONDS - start)) s)"
+    echo "PASS formal.$name ($((SECONDS - start)) s)" | tee "$out/$name.result"
+  else
+    echo "FAIL formal.$name: $(grep -E 'DONE|ERROR|FAIL' "$out/$name.log" | tail -1)" | tee "$out/$name.result"
+  fi
+}
+
+# Start the jobs FORMAL_JOBS at a time and print each result as it ends
+echo "formal: running ${#jobs[@]} jobs, $jobs_max at a time"
+for job in "${jobs[@]}"; do
+  rm -f "$out/$(basename "$job" .sby).result"
+done
+for job in "${jobs[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+    wait -n
+  done
+  echo "formal: running $job"
+  run_job "$job" &
+done
+wait
+
+# Count a job that left no result line as failed
+for job in "${jobs[@]}"; do
+  name=$(basename "$job" .sby)
+  if grep -q "^PASS " "$out/$name.result" 2>/dev/null; then
     passed=$((passed + 1))
   else
-    echo "FAIL formal.$name: $(grep -E 'DONE|ERROR|FAIL' "$out/$name.log" | tail -1)"
+    [ -s "$out/$name.result" ] || echo "FAIL formal.$name: no result"
     failed=$((failed + 1))
   fi
 done
