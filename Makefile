@@ -13,7 +13,10 @@ BUILD_JOBS ?= $(shell nproc)
 # Keep one C++ file per Verilator output file, because grouped files change as a whole when one
 # module changes and then miss the compiler cache.
 VERILATOR_JOBS = -j $(BUILD_JOBS) --output-groups 0
-VERILATOR_SIM_FLAGS = --binary --timing --assert $(VERILATOR_JOBS) -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1"
+
+# C++ optimization of the bench builds, lowered by benches that build far longer than they run
+SIM_OPT = -O1
+VERILATOR_SIM_FLAGS = --binary --timing --assert $(VERILATOR_JOBS) -Wno-fatal -Wno-lint -Wno-style -CFLAGS "$(SIM_OPT)"
 
 BENCH_FILES := $(sort $(wildcard dv/*/bench.mk))
 BENCHES := $(patsubst dv/%/bench.mk,%,$(BENCH_FILES))

@@ -2,8 +2,9 @@
 # COVERAGE_FLAGS and COVERAGE_DIR stay empty except under scripts/coverage.sh
 
 FFT_BUILD := build/fft
+# Compile without optimization, because the build takes far longer than the simulation
 FFT_SIM_FLAGS ?= --binary --timing --assert --x-initial unique $(VERILATOR_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "-O1"
+  -CFLAGS "-O0"
 FFT_BENCH_FILES := dv/fft/fft_bench_pkg.sv dv/fft/fft_harness.sv dv/fft/tb_fft.sv
 
 .PHONY: test-fft

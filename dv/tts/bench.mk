@@ -15,6 +15,9 @@ TTS_FLAGS := --timescale 1ns/1fs -Wno-ZERODLY -Idv/tts
 
 .PHONY: test-tts test-tts-long test-tts-bench build-tts
 
+# Compile the bench check without optimization, because its build takes far longer than its tests
+$(TTS_BUILD)/check/Vtts_bench_check: SIM_OPT = -O0
+
 $(TTS_BUILD)/check/Vtts_bench_check: $(TTS_BENCH_DEPS) dv/tts/tts_bench_check.sv
 	@mkdir -p $(TTS_BUILD)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(TTS_FLAGS) --top-module tts_bench_check -Mdir $(TTS_BUILD)/check \

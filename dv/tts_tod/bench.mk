@@ -8,6 +8,9 @@ TTS_TOD_BENCH := dv/tts_tod/tts_tod_tb.sv dv/tts_tod/tts_tod_model.svh dv/tts_to
 
 .PHONY: test-tts_tod
 
+# Compile without optimization, because the build takes far longer than all the tests together
+$(TTS_TOD_BUILD)/obj/Vtts_tod_tb: SIM_OPT = -O0
+
 $(TTS_TOD_BUILD)/obj/Vtts_tod_tb: $(TTS_TOD_RTL) $(TTS_TOD_BENCH)
 	@mkdir -p $(TTS_TOD_BUILD)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COVERAGE_FLAGS) --top-module tts_tod_tb -Mdir $(TTS_TOD_BUILD)/obj \
