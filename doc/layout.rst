@@ -170,10 +170,11 @@ Results
 The runs below were made with ``make pnr UNIT=<unit> NUM_CORES=2`` on 20 December 2026 between
 13:00 and 14:30 UTC, on the sources of that day, with up to three units running at once on a
 machine shared with other jobs (load average 10 to 30 on 8 cores). Wall times are therefore long.
-``mrl_time`` was built as one module. The ``mrl_csr`` run was stopped during placement when the
+The ``mrl_csr`` run was stopped during placement when the
 pin hook was added and was resumed from placement, so its synthesis (145 s) and floorplan (405 s)
-times come from the first call. The ``mrl_time`` and ``mrl_csr`` runs were stopped during detailed
-routing at 14:29 for lack of time.
+times come from the first call. The ``mrl_csr`` run was stopped during detailed routing at 14:29
+for lack of time. ``mrl_time`` and ``mrl_ffe`` were laid out again on this release's sources
+(section Runs of this release).
 
 .. list-table::
    :header-rows: 1
@@ -192,13 +193,6 @@ routing at 14:29 for lack of time.
        64 ``o_snap_rd_data`` outputs, and hold missed by 0.010 ns at two macro address pins at the
        slow corner. 5,101 cells after the final stage, 41.1 % utilization, die 1,355.66 µm square,
        3.150 mW at the slow corner and 5.190 mW at the fast corner.
-   * - ``mrl_time``
-     - 25,366
-     - 0
-     - grt
-     - Setup missed at the slow corner at 11 endpoints, worst from ``i_bb_valid`` to
-       ``o_reg_error``. No antenna violation after global route. Detailed routing was stopped in its
-       first pass with 19,056 violations at 80 % of the pass.
    * - ``mrl_csr``
      - 19,573
      - 1
@@ -253,30 +247,6 @@ Worst setup and hold slack in ns after each stage:
      - 4.282
      - −0.010
      - 0.007
-   * - ``mrl_time``
-     - floorplan
-     - 0.048
-     - 2.857
-     - 0.075
-     - −0.082
-   * - ``mrl_time``
-     - place
-     - −1.921
-     - 2.068
-     - 0.194
-     - −0.032
-   * - ``mrl_time``
-     - cts
-     - −1.396
-     - 2.267
-     - 0.477
-     - 0.200
-   * - ``mrl_time``
-     - grt
-     - −1.755
-     - 2.112
-     - 0.496
-     - 0.206
    * - ``mrl_csr``
      - floorplan
      - 2.214
@@ -324,14 +294,6 @@ Stage wall times in seconds:
      - 320
      - 1593
      - 177
-   * - ``mrl_time``
-     - 494
-     - 76
-     - 457
-     - 131
-     - 1425
-     - 2518 (stopped)
-     - not run
    * - ``mrl_csr``
      - 145
      - 405
@@ -350,7 +312,7 @@ on a path from a unit input or a macro output to a unit output, where the port b
 Later runs
 ----------
 
-Five more runs were made on 20 December 2026 after the table above, each with ``NUM_CORES=2``.
+Four more runs were made on 20 December 2026 after the table above, each with ``NUM_CORES=2``.
 
 .. list-table::
    :header-rows: 1
@@ -365,11 +327,6 @@ Five more runs were made on 20 December 2026 after the table above, each with ``
        fast). Hold missed by 0.122 ns at the slow corner (total −0.827 ns, at an address pin of the
        512x64 macro) and by 0.017 ns at the fast corner. 5,660 cells, 41.1 % utilization, 3.870 mW
        slow and 6.290 mW fast.
-   * - ``mrl_ffe``
-     - before the working sums moved to SRAM (about 45,000 cells, no macro)
-     - Placement 427 s, clock tree 285 s, global route 2,795 s. After global route setup −1.345 ns
-       slow and 2.314 ns fast, hold 0.488 ns slow and 0.158 ns fast. Detailed routing was in its
-       first pass with about 36,000 violations when this was written.
    * - ``mrl_top``
      - the whole design before the last area cuts (563,766 cells, 30 macros)
      - Synthesis 1,859 s, floorplan 1,301 s, die 5.64 mm square. After the floorplan setup −0.023 ns
@@ -387,9 +344,113 @@ Five more runs were made on 20 December 2026 after the table above, each with ``
        1.700 ns slow and 5.904 ns fast, hold 0.223 ns slow and 0.200 ns fast. Global route was
        running when this was written.
 
+Runs of this release
+--------------------
+
+``mrl_time`` and ``mrl_ffe`` were laid out again on this release's sources with
+``make pnr UNIT=<unit> NUM_CORES=2``, started on 21 December 2026 at 12:34 UTC (``mrl_ffe``) and
+12:36 UTC (``mrl_time``), each pinned to two cores of a machine shared with other jobs at a load
+average of about 8. Both used the shared configuration and constraints. Detailed routing was still
+in its first optimization pass for both units when these figures were written (about 24,000
+violations left, at 60 % of the pass), so no DRC, antenna or final timing figure exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 10 22 42
+
+   * - Unit
+     - Cells
+     - Macros
+     - Last stage finished
+     - Outcome
+   * - ``mrl_time``
+     - 25,622
+     - 0
+     - grt
+     - Setup missed at the slow corner at 2 endpoints after global route, by 0.142 ns at
+       ``u_pps/commit_refused_r`` (total −0.146 ns) and by less than 0.005 ns at
+       ``u_pps/commit_apply_r``. Both paths start at the cycle counter ``u_base/o_cycle`` and run
+       through the edge compare of the running schedule into the registered commit judge. Hold met
+       at both corners. 25,336 cells after global route, 42.2 % utilization, die 902 µm square.
+   * - ``mrl_ffe``
+     - 33,197
+     - 1
+     - grt
+     - Setup missed at the slow corner at 12 endpoints after global route, by up to 0.291 ns (total
+       −1.531 ns), all outputs reached from unit inputs (worst ``i_result`` to ``o_refusal`` and
+       ``o_status``, then ``o_upd`` and ``o_cmd``), where the chip-port budgets leave 4.887 ns.
+       Hold met at both corners. 34,826 cells after global route, 44.7 % utilization, die 1,088 µm
+       square with the 64x64 macro of the working sums.
+
+Worst setup and hold slack in ns after each stage:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 14 14 14
+
+   * - Unit
+     - Stage
+     - Setup, slow
+     - Setup, fast
+     - Hold, slow
+     - Hold, fast
+   * - ``mrl_time``
+     - floorplan
+     - 0.798
+     - 3.159
+     - 0.075
+     - −0.082
+   * - ``mrl_time``
+     - place
+     - −0.681
+     - 2.582
+     - 0.193
+     - −0.032
+   * - ``mrl_time``
+     - cts
+     - −0.076
+     - 2.860
+     - 0.362
+     - 0.200
+   * - ``mrl_time``
+     - grt
+     - −0.142
+     - 2.875
+     - 0.374
+     - 0.207
+   * - ``mrl_ffe``
+     - floorplan
+     - 0.977
+     - 3.270
+     - −0.601
+     - −0.220
+   * - ``mrl_ffe``
+     - place
+     - −0.767
+     - 2.535
+     - −0.135
+     - −0.031
+   * - ``mrl_ffe``
+     - cts
+     - 0.003
+     - 2.803
+     - 0.235
+     - 0.200
+   * - ``mrl_ffe``
+     - grt
+     - −0.291
+     - 2.701
+     - 0.270
+     - 0.198
+
+The stages took 123 s of synthesis, 34 s of floorplan, 339 s of placement, 76 s of clock tree
+synthesis and 912 s of global route for ``mrl_time``, and 127 s, 70 s, 379 s, 149 s and 1,223 s
+for ``mrl_ffe``. The failing endpoints were read from the global route database with
+``report_checks`` at the slow corner.
+
 What was not run
 ----------------
 
-``mrl_corr`` and ``mrl_acq`` were not laid out alone, ``mrl_loop`` and ``mrl_fft`` were not routed
-to the end, and the whole design has no clock tree or routed timing. KLayout DRC and LVS, the gate-level test of the netlist, and the reset
+``mrl_corr`` and ``mrl_acq`` were not laid out alone, ``mrl_loop``, ``mrl_fft``, ``mrl_time`` and
+``mrl_ffe`` were not routed to the end, and the whole design has no clock tree or routed timing. KLayout DRC and LVS, the gate-level test of the netlist, and the reset
 check of the netlist in Icarus were not run on any unit.
