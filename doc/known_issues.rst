@@ -106,11 +106,14 @@ Missed or unmeasured targets
        at the same kind of pin. The hold repair of the flow ends
        before detailed routing, so it leaves too little margin at these macro pins.
    * - ``pnr.mrl_time``
-     - Setup is not met at the slow corner at 11 endpoints after global route (worst −1.76 ns, from
-       ``i_bb_valid`` to ``o_reg_error``). The register port decides a refusal combinationally from
-       its inputs and the time state and returns it on ``o_reg_error`` in the same cycle, which
-       leaves only the 4.887 ns between the input and output budgets. Detailed routing was stopped
-       in its first pass for lack of time. The run used ``mrl_time`` as a single module.
+     - ``make pnr UNIT=mrl_time`` on this release's sources misses setup at the slow corner after
+       global route by 0.142 ns at ``u_pps/commit_refused_r`` and by under 0.005 ns at
+       ``u_pps/commit_apply_r`` (first attempt on these sources). Both paths run from the cycle
+       counter through the edge compare of the running schedule into the registered commit judge,
+       which is not among the 20 worst endpoints of ``make synth-unit UNIT=mrl_time`` after
+       buffering (2.51 ns or more). Hold is met at both corners.
+       Detailed routing had not finished its first pass when this was written, so DRC, antenna and
+       final timing figures are missing.
    * - ``pnr.mrl_csr``
      - Setup is not met at the slow corner at 9 endpoints after global route (worst −0.189 ns, from
        ``i_paddr`` to ``o_prdata``). The run used the register block before its read data register,
@@ -132,14 +135,12 @@ Missed or unmeasured targets
        0.223 ns slow and 0.200 ns fast, die 1.92 mm square). Global route had not finished when
        these figures were written.
    * - ``pnr.mrl_ffe``
-     - ``make pnr UNIT=mrl_ffe`` was started on 20 December 2026 on the unit as it stood before its
-       working sums moved to SRAM (about 45,000 cells). It passed placement, clock tree synthesis
-       and global route. After global route setup misses at the slow corner by 1.345 ns (total
-       −5.431 ns) and meets the fast corner (2.314 ns), and hold is met at both corners (0.488 ns slow,
-       0.158 ns fast). The failing paths are the stale check from ``i_bb_index`` that has since been
-       taken off that path (``make synth-unit UNIT=mrl_ffe`` now has 0.803 ns after buffering).
-       Detailed routing was still in its first pass with about 36,000 violations when these figures
-       were written. The unit as shipped (about 30,000 cells with one macro) has not been laid out.
+     - ``make pnr UNIT=mrl_ffe`` on this release's sources misses setup at the slow corner after
+       global route by up to 0.291 ns at 12 endpoints (total −1.531 ns), every one an output reached
+       from a unit input (worst ``i_result`` to ``o_refusal``), where the chip-port budgets of a unit
+       run leave 4.887 ns. Inside the design these ports connect to other units, not to pads. The
+       fast corner and hold are met. Detailed routing had not finished its first pass when this was
+       written, so DRC, antenna and final timing figures are missing.
    * - ``pnr.mrl_top``
      - ``make pnr UNIT=mrl_top`` (the whole design, from the top file list) was started on
        20 December 2026 on the sources as they stood before the last area cuts (563,766 cells in its
