@@ -130,7 +130,7 @@ figure. The known issues list every missed target and open weakness. The figures
 | CI on 2 cores | aim of half an hour | 3,307 s (55 minutes), over the aim and inside CI's 60-minute budget for 2 cores, exit 0: lint 11 s, elab 11 s, test 1,101 s, formal 526 s, mutants 1,653 s | `taskset -c 0,1 bash .ci/run` |
 | Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 460,243 cells, 57,390 flops, 31 SRAM macros, 11.36 mm²; setup met after pre-placement buffering, worst 1.396 ns at `o_pslverr`, no endpoint under the 1.222 ns margin | `make synth` |
 | Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on this release's `make synth` netlist, with the PPS edge in the predicted cycle, 1,266 cycles, 819 s with the compile | `make gate-sim` |
-| Layout, unit by unit and whole | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup met, hold −0.122 ns at the slow corner (listed); `mrl_loop` through global route with setup and hold met at both corners (0.035 ns slow setup); `mrl_fft` through clock tree synthesis with both met; the whole design placed, −5.737 ns setup at the slow corner after placement (listed); other units not laid out | `make pnr` |
+| Layout, unit by unit and whole | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup met, hold −0.122 ns at the slow corner (listed); `mrl_loop` through global route with setup and hold met at both corners (0.035 ns slow setup); `mrl_fft` through clock tree synthesis with both met; on this release's sources `mrl_time` and `mrl_ffe` through global route with hold met and setup missed at the slow corner by 0.142 ns (commit judge) and 0.291 ns (input-to-output paths), both listed, detailed routing unfinished; the whole design placed, −5.737 ns setup at the slow corner after placement (listed); other units not laid out | `make pnr` |
 
 The mutant and CI rows above come from one run of `taskset -c 0,1 bash .ci/run` on the previous
 release's sources (20 December 2026) and were not measured again on this release;
