@@ -335,6 +335,31 @@ fixed at its cause unless the last column says it is open.
      - ``acq.strong_xcorr``, ``acq.strong_with_weak``, ``acq.strong_xcorr_1ms``,
        ``acq.cold_timing_check``, and ``acq.strong_with_weak_1ms`` (fails in the model too, see the
        known issues)
+   * - An offset commit that completed in an edge cycle, or in one of the two cycles after it, and
+       moved the next edge 36 to 37.75 cycles after that edge with a width of 20 and a guard of 16 was
+       refused, although the specification accepts it. The in-pulse test was applied to the running
+       schedule's own pulse and judged on the target, not on its edge cycle.
+     - medium
+     - The in-pulse test applies only to a pulse still high from before a disable, and refuses an
+       applied commit unless the edge cycle of ``T + D`` is after ``w + G + n + 1``, as the enable
+       rule does. The interval test alone keeps the next edge clear of the running pulse, which
+       ``pps_pulse`` proves. The judge stays registered.
+     - ``top.pps_commit_beside_pulse``, formal jobs ``pps_commit_decision`` and ``pps_pulse``
+   * - A strobe in the first cycle after a reset that came 1 to 3 cycles after an accepted strobe
+       fired ``a_accept_spacing`` or ``a_index_step``, because their look-back reached across the
+       reset, although the design accepted the strobe as sample 0.
+     - low
+     - Every property whose look-back can span a reset counts cycles since that reset and checks only
+       values from after it. The same was done in the FFT output hold check and in the DDMTD's
+       lost-flag and field-copy checks, which a core reset or a disable could also trip.
+     - ``top.reset_strobe`` for the front end. The FFT and DDMTD checks were tried only in benches
+       that are not kept, and no kept test resets them in that window.
+   * - The handover unit's round-robin pick indexed the acquire-mode mailboxes with a signed 4-bit
+       value, so in a four-state simulator channels 8 to 15 read as x and were never picked, and a
+       netlist simulation from X carried the unknown to ``o_irq``.
+     - high
+     - The pick indexes with an unsigned channel value. No other signed index can go negative.
+     - ``ffe_pick.order_all``, ``ffe_pick.single``, ``ffe_pick.wrap``, ``ffe_pick.handover``
 
 Time-transfer and servo core
 ----------------------------
@@ -389,3 +414,12 @@ and servo core interface specification, and the rows below name the tests in its
        budget applies to transmit and receive stamps. The pulse loop's mean time error is reported,
        because the GNSS edges dither across the core's clock grid.
      - ``tts.pulse_stamps``, ``tts.pulse_loop``
+   * - The receive toggle and ``i_pps_in`` reached their synchronizers under an 8 ns maximum or a
+       false path only, so a layout with 2.5 ns on the toggle passed every check while the merge
+       dated marks one cycle late, and 11 ps of skew at the pulse flops broke the quarter-cycle bound.
+     - high
+     - The constraints hold the toggle to 0 to 1 ns and ``i_pps_in`` to 0 to 0.4 ns at the first
+       flops of both synchronizers, with clock latency included, and ``make synth-tts`` fails when a
+       window is missed or not found. The clock latencies and the equal pulse offsets are layout
+       requirements that no run has checked yet.
+     - ``make synth-tts`` (stamp windows)
