@@ -191,6 +191,11 @@ Weaknesses and untested paths
        pair of dumps ends at 61 ms. Channel 1 of that test loses lock through noise, with a chance of
        about 0.05% per seed of no loss by the check, and ``top.lock_lost_defaults`` has about a 0.5%
        chance per seed that neither flag falls within its window. Both were run on the default seed.
+   * - Assertions after a reset in the FFT and DDMTD
+     - ``a_outputs_held`` of ``mrl_fft`` and ``p_lost_after_silence``, ``p_fields_held`` and
+       ``p_fields_copied`` of the DDMTD now skip the cycles whose look-back reaches before a reset.
+       No kept test resets these units inside that window, so only the front-end case is tested
+       (``top.reset_strobe``).
    * - Loop status read across a reset
      - A loop status read requests its word in the setup phase, and the request is gated by the reset.
        If the reset ends between the setup and the access phase of such a read, the access completes
