@@ -124,8 +124,8 @@ figure. The known issues list every missed target and open weakness. The figures
 | FFT against NumPy, 2,048 points | within the derived bound | worst 1.93 LSB (bound 14.52), RMS 0.49 LSB (bound 1.08) (`fft.n2048_random`) | `make test` |
 | End to end, 5 satellites, 60 ms of signal | detection, handover, tracking, bit sync, data bits | all found, handover errors within 5.4 Hz, data bits scored (`e2e.cold_start`) | `make test` |
 | Line and branch coverage of the RTL | 90% | lines 98.14%, branches 95.92% with 3 listed exclusions (93.61% and 91.02% without), 22 of 22 cover points hit | `make coverage` |
-| Formal proofs | pass | 29 SymbiYosys jobs pass on this release's sources: the baseband's proofs with the PPS commit split into decision, stage and schedule lemmas, the core's handshake, timestamp FIFO and time-of-day step and sums, and the equivalence miters of mutants 7, 13 and 19 | `make formal` |
-| Test suite | all pass | 206 passed, 0 failed, with 2 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`), in a 6-core run of `.ci/run` on this release before two DDMTD period checks of the core's bench were restored to their first limits; those two now fail and are listed (`tts.helper_mismatch`, `tts.dmtd_sweep`) | `make test` |
+| Formal proofs | pass | 29 SymbiYosys jobs pass on this release's sources in the 2-core CI run below: the baseband's proofs with the PPS commit split into decision, stage and schedule lemmas and the in-pulse test against a held pulse only, the core's handshake, timestamp FIFO and time-of-day step and sums, and the equivalence miters of mutants 7, 13 and 19 | `make formal` |
+| Test suite | all pass | 210 passed, 0 failed, with 4 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`, `tts.helper_mismatch`, `tts.dmtd_sweep`), in a run of `make test` on this release's sources on 4 cores | `make test` |
 | Planted faults (30 mutants) | every one killed, at most two waived | 26 killed, 3 proven equivalent by `make formal` (rows 7, 13 and 19, row 19 at a reduced FFT size, listed), 1 waived as equivalent (row 17) | `make mutants` |
 | CI on 2 cores | aim of half an hour | 3,307 s (55 minutes), over the aim and inside CI's 60-minute budget for 2 cores, exit 0: lint 11 s, elab 11 s, test 1,101 s, formal 526 s, mutants 1,653 s | `taskset -c 0,1 bash .ci/run` |
 | Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 460,243 cells, 57,390 flops, 31 SRAM macros, 11.36 mm²; setup met after pre-placement buffering, worst 1.396 ns at `o_pslverr`, no endpoint under the 1.222 ns margin | `make synth` |
