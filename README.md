@@ -98,7 +98,7 @@ by hand.
 
 Each figure below comes from the make target named beside it. A target is the requirements'
 figure. The known issues list every missed target and open weakness. The figures were measured on
-20 December 2026.
+20 and 21 December 2026, as the paragraph after the table says.
 
 | Use case or check | Target | Measured | Make target |
 |---|---|---|---|
@@ -132,18 +132,18 @@ figure. The known issues list every missed target and open weakness. The figures
 | Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on this release's `make synth` netlist, with the PPS edge in the predicted cycle, 1,266 cycles, 819 s with the compile | `make gate-sim` |
 | Layout, unit by unit and whole | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup met, hold −0.122 ns at the slow corner (listed); `mrl_loop` through global route with setup and hold met at both corners (0.035 ns slow setup); `mrl_fft` through clock tree synthesis with both met; on this release's sources `mrl_time` and `mrl_ffe` through global route with hold met and setup missed at the slow corner by 0.142 ns (commit judge) and 0.291 ns (input-to-output paths), both listed, detailed routing unfinished; the whole design placed, −5.737 ns setup at the slow corner after placement (listed); other units not laid out | `make pnr` |
 
-The mutant and CI rows above come from one run of `taskset -c 0,1 bash .ci/run` on the previous
-release's sources (20 December 2026) and were not measured again on this release;
-this release adds the time-transfer core's benches, proofs and ten mutant rows, the new top-level
-tests and the split PPS proofs, and removes the simulation of mutant row 13. The synthesis figure
-comes from `make synth` on the sources of the registered PPS refusal. The gate-level figure comes
-from the previous release's netlist. The layout figures come from `make pnr` runs of the previous
-release (see the layout document, Later runs) and one whole-design run of this release stopped
-after global placement (listed in the known issues). The coverage figure comes from one
-`make coverage` run on an earlier state, before the loss-of-lock test, the registered handover
-port, the candidate-cell check and the area cuts of the previous release. The statistical
-acquisition figures come from `make test-acq-stats` before the candidate-cell check, which those
-tests leave off.
+The test figures come from `make test` on this release's sources, run by hand on 4 cores on
+21 December 2026. The formal, mutant and CI rows come from one run of `taskset -c 0,1 bash .ci/run`
+on the same day on this release's RTL, benches and proofs, before the last bench and document
+commits. The synthesis and gate-level figures come from `make synth` and `make gate-sim` on this
+release's RTL. The layouts of `mrl_time` and `mrl_ffe` were run on this release's sources and reached
+global route. The other layout figures come from `make pnr` runs of the previous release (see the
+layout document, Later runs) and one whole-design run stopped after global placement (listed in
+the known issues). The other simulation figures come from the benches named, on this release's
+sources. The coverage figure comes from one `make coverage` run on an earlier state, before the
+loss-of-lock test, the registered handover port, the candidate-cell check and the area cuts of the
+previous release. The statistical acquisition figures come from `make test-acq-stats` before the
+candidate-cell check, which those tests leave off.
 
 ## Time-transfer and servo core
 
