@@ -139,8 +139,8 @@ commits. The synthesis and gate-level figures come from `make synth` and `make g
 release's RTL. The layouts of `mrl_time` and `mrl_ffe` were run on this release's sources and reached
 global route. The other layout figures come from `make pnr` runs of the previous release (see the
 layout document, Later runs) and one whole-design run stopped after global placement (listed in
-the known issues). The other simulation figures come from the benches named, on this release's
-sources. The coverage figure comes from one `make coverage` run on an earlier state, before the
+the known issues). The other simulation figures were measured on earlier releases. Their tests
+pass on this release's sources, but the figures were not read again. The coverage figure comes from one `make coverage` run on an earlier state, before the
 loss-of-lock test, the registered handover port, the candidate-cell check and the area cuts of the
 previous release. The statistical acquisition figures come from `make test-acq-stats` before the
 candidate-cell check, which those tests leave off.
