@@ -196,6 +196,10 @@ Weaknesses and untested paths
        ``p_fields_copied`` of the DDMTD now skip the cycles whose look-back reaches before a reset.
        No kept test resets these units inside that window, so only the front-end case is tested
        (``top.reset_strobe``).
+   * - PPS disable in the top-level model
+     - The bench's model applies a PPS disable written in cycle ``w`` before it steps cycle
+       ``w + 1``, so it would drop an edge due in ``w + 1``, which the specification still drives.
+       No test writes a disable in the cycle before an edge.
    * - Loop status read across a reset
      - A loop status read requests its word in the setup phase, and the request is gated by the reset.
        If the reset ends between the setup and the access phase of such a read, the access completes
