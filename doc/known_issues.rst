@@ -112,8 +112,8 @@ Missed or unmeasured targets
        counter through the edge compare of the running schedule into the registered commit judge,
        which is not among the 20 worst endpoints of ``make synth-unit UNIT=mrl_time`` after
        buffering (2.51 ns or more). Hold is met at both corners.
-       Detailed routing had not finished its first pass when this was written, so DRC, antenna and
-       final timing figures are missing.
+       Detailed routing was in its second optimization pass when this was written, so DRC, antenna
+       and final timing figures are missing.
    * - ``pnr.mrl_csr``
      - Setup is not met at the slow corner at 9 endpoints after global route (worst −0.189 ns, from
        ``i_paddr`` to ``o_prdata``). The run used the register block before its read data register,
@@ -139,7 +139,7 @@ Missed or unmeasured targets
        global route by up to 0.291 ns at 12 endpoints (total −1.531 ns), every one an output reached
        from a unit input (worst ``i_result`` to ``o_refusal``), where the chip-port budgets of a unit
        run leave 4.887 ns. Inside the design these ports connect to other units, not to pads. The
-       fast corner and hold are met. Detailed routing had not finished its first pass when this was
+       fast corner and hold are met. Detailed routing was in its second optimization pass when this was
        written, so DRC, antenna and final timing figures are missing.
    * - ``pnr.mrl_top``
      - ``make pnr UNIT=mrl_top`` (the whole design, from the top file list) was started on

@@ -351,8 +351,9 @@ Runs of this release
 ``make pnr UNIT=<unit> NUM_CORES=2``, started on 21 December 2026 at 12:34 UTC (``mrl_ffe``) and
 12:36 UTC (``mrl_time``), each pinned to two cores of a machine shared with other jobs at a load
 average of about 8. Both used the shared configuration and constraints. Detailed routing was still
-in its first optimization pass for both units when these figures were written (about 24,000
-violations left, at 60 % of the pass), so no DRC, antenna or final timing figure exists yet.
+in its second optimization pass for both units when these figures were written, with 18,849
+violations left in ``mrl_time`` and 17,144 in ``mrl_ffe``, so no DRC, antenna or final timing figure
+exists.
 
 .. list-table::
    :header-rows: 1
