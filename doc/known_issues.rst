@@ -159,13 +159,16 @@ Missed or unmeasured targets
        setting was not kept. Registering the outputs of each unit that feed another unit through
        logic was not done, and the run was stopped after global placement.
    * - CI time
-     - ``taskset -c 0,1 bash .ci/run`` took 3,307 s (55 minutes) on 2 cores, under the 60 minutes
-       that CI must fit on such a machine but over the requirements' aim of half an hour and close to
-       the limit. Other jobs loaded the other cores at the same time. ``make test`` took 1,101 s,
-       over the aim of about 15 minutes on 2 cores, because the top-level data-bit and loss-of-lock
-       tests and the end-to-end bench simulate tens of milliseconds of signal. ``make formal`` took
-       526 s and ``make mutants`` 1,653 s, of which row 13 alone took 894 s. Coverage is not part of
-       CI and is run by hand.
+     - Missed. ``taskset -c 0,1 bash .ci/run`` on this release's RTL, benches and proofs took 3,608 s
+       (60 minutes) on 2 cores, against the 45 minutes that CI must fit on such a machine, with two
+       layouts and another test run loading the other cores (load average about 8 on 8 cores): lint
+       28 s, elab 19 s, test 2,127 s, formal 461 s and mutants 968 s. Running the formal jobs one per
+       core, judging row 7 by its proof, narrowing five mutant rows to their killing test, a search
+       watchdog of 17,000,000 cycles for the acquisition rows and unoptimized builds of the short
+       benches cut formal and mutants from 564 s and 1,241 s in the run before them on the same
+       machine, but ``make test`` is CPU-bound at about 3,400 s of bench time, most of it in the
+       acquisition bench's one simulation and the top-level data-bit and loss-of-lock tests, which
+       simulate tens of milliseconds of signal. Coverage is not part of CI and is run by hand.
 
 Weaknesses and untested paths
 -----------------------------
