@@ -212,6 +212,12 @@ Weaknesses and untested paths
      - The read-back and wait-state tests still run with the sample stream stopped.
        ``top.reg_refusal_traffic`` repeats the refusals while channels track and epochs and PPS edges
        run.
+   * - Mutant row 9
+     - Its test ``top.measure`` fails on the unmutated design when it runs alone
+       (``make test-top TOP_TESTS=measure``, three ``EPOCH_NEXT`` mismatches), because it passes only
+       after ``top.registers``. The mutant run narrows the row to that test alone, so its kill does
+       not show that the test catches the fault. The other rows that name one top-level test
+       (``registers``, ``hold_reset``, ``visits``) pass alone.
    * - Mutant row 33
      - Killed only by the acquisition bench's search watchdog, which the mutant runs set to
        17,000,000 cycles. ``make test-acq`` keeps the bench's 40,000,000 cycles and so does not check

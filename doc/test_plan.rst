@@ -1511,19 +1511,19 @@ proven, so you run ``make formal`` before ``make mutants``, as CI does.
 Run time
 --------
 
-The last ``bash .ci/run`` was started on a clean clone with an empty ``HOME`` and ``taskset -c 0,1``,
-so it had 2 cores of an 8-core machine. Synthesis runs loaded the other cores at the same time. The
-compiler cache had 1,484 hits and 529 misses.
+A ``taskset -c 0,1 bash .ci/run`` of this release's RTL, benches and proofs, on a clean clone
+with 2 cores of an 8-core machine whose other cores ran two layouts and another test run, gave
+these times. The compiler cache had 1,599 hits and 594 misses.
 
 ================ ======== ===============================================================
 Step             Time (s) Result
 ================ ======== ===============================================================
-``make lint``           9 clean
-``make elab``          14 clean
-``make test``       1,245 114 passed, 0 failed, 2 failing tests listed in the known issues
-``make formal``       429 12 passed
-``make mutants``    1,306 26 killed, 4 survivors listed in the known issues (2 waived)
-Total               3,008 exit 0
+``make lint``          28 clean
+``make elab``          19 clean
+``make test``       2,127 209 passed, 0 failed, 4 failing tests listed in the known issues
+``make formal``       461 29 passed
+``make mutants``      968 36 killed, 3 proven equivalent, 1 waived (row 17)
+Total               3,608 exit 0
 ================ ======== ===============================================================
 
 Gate-level check
