@@ -354,14 +354,17 @@ module mrl_csr_loop
   endproperty
   assert property (p_handover_first);
 
-  // Every status read in the access phase follows its own setup phase
+  // Every status read in the access phase follows its own setup phase. The request is gated by
+  // the reset, so an access phase whose setup phase was a reset cycle is not checked.
   logic stat_req_r;
+  logic setup_out_of_reset_r;
   always_ff @(posedge i_clk) begin
     stat_req_r <= i_rst_n && o_stat_req.valid;
+    setup_out_of_reset_r <= i_rst_n;
   end
 
   property p_status_requested;
-    @(posedge i_clk) disable iff (!i_rst_n) reg_read && in_status |-> stat_req_r;
+    @(posedge i_clk) disable iff (!i_rst_n) reg_read && in_status && setup_out_of_reset_r |-> stat_req_r;
   endproperty
   assert property (p_status_requested);
 
