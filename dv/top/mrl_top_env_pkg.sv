@@ -165,6 +165,8 @@ package mrl_top_env_pkg;
       update_log.delete();
       pps_rise_cycles.delete();
       pps_edges_seen = 0;
+      epoch_fall_cycle = -1;
+      next_before_fall = 0;
       corr.dumps.delete();
       popped.delete();
       last_pps = 0;

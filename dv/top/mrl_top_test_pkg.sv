@@ -235,11 +235,6 @@ package mrl_top_test_pkg;
       void'(timing.write_epoch_control(0, 0, 0));
     endtask
 
-    // Access cycle of the low word of the last 64-bit read
-    function longint regs_last_low_cycle();
-      return last_access() - 2;
-    endfunction
-
     // Compare every channel status register with the model
     task check_channel_status();
       bit [31:0] data;
@@ -473,12 +468,18 @@ package mrl_top_test_pkg;
           write_reg("EPOCH_PERIOD", period);
           timing.period = period;
         end
+
+        // Read the next epoch index and judge it in the cycle the low word took its value
         if (rng.below(16) == 0) begin
-          bit [63:0] next;
-          bit error;
-          regs.read64("EPOCH_NEXT", next, error);
-          expect_equal("EPOCH_NEXT", next,
-                       regs_last_low_cycle() <= epoch_fall_cycle ? next_before_fall : timing.next_periodic);
+          bit [31:0] low, high;
+          bit low_error, high_error;
+          longint low_cycle;
+          regs.read("EPOCH_NEXT_LO", low, low_error);
+          low_cycle = last_access() - 1;
+          regs.read("EPOCH_NEXT_HI", high, high_error);
+          expect_equal("EPOCH_NEXT PSLVERR", low_error | high_error, 0);
+          expect_equal("EPOCH_NEXT", {high, low},
+                       low_cycle <= epoch_fall_cycle ? next_before_fall : timing.next_periodic);
         end
         if (rng.below(32) == 0) check_channel_status();
         if (records_checked % 100 == 0 && count > 0)
