@@ -13,7 +13,8 @@ Top-level bench
 
 The bench is plain class-based SystemVerilog under Verilator. It is built once, and every test is a
 case of the same binary, chosen with a plusarg. Each test starts from a reset, so you can run any of
-them alone.
+them alone. The random draws carry on from one test to the next, so a test run alone sees other
+scenes than it does after other tests, and it must pass in both.
 
 .. code-block:: sh
 
