@@ -196,6 +196,7 @@ class DmtdBench;
       "glitch": test_glitch();
       "reset_helper": test_reset_helper();
       "reset_core": test_reset_core();
+      "reset_core_start": test_reset_core_start();
       "registers": test_registers();
       "handshake": test_handshake();
       "quick_reenable": test_quick_reenable();

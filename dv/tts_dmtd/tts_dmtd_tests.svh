@@ -607,6 +607,54 @@ task test_reset_core();
   check_segments("core resets", first);
 endtask
 
+// Core resets in the first cycles after an enable, while the helper may be starting its run
+task test_reset_core_start();
+  start(10, 0.35, 0.0);
+  for (int round = 0; round < 8; round++) begin
+    int at_reset;
+    int length;
+    length = 1 + round / 4;
+
+    // Enable with a threshold other than its reset value, then reset the core a few cycles later
+    configure(10, 2, 1);
+    repeat (round) @(posedge vif.clk);
+    #0.1;
+    vif.rst_n = 1'b0;
+    vif.reg_req = '0;
+    at_reset = monitor.records.size();
+    repeat (length) @(posedge vif.clk);
+    #0.1;
+    vif.rst_n = 1'b1;
+
+    // Check the first access, then that nothing crosses while disabled
+    read_expect(ADDR_CTRL, 32'h0004_00A0, "first access after the core reset");
+    if (vif.enabled) error($sformatf("round %0d: enabled after the core reset", round));
+    #(helper_cycles(200));
+    if (monitor.records.size() != at_reset)
+      error($sformatf(
+            "round %0d: %0d results after the core reset", round, monitor.records.size() - at_reset
+            ));
+
+    // Enable again and expect a new run
+    configure(10, 2, 1);
+    wait_results(3, 6.0);
+    if (monitor.records.size() > at_reset) begin
+      if (monitor.records[at_reset].result.delta != 0)
+        error($sformatf("round %0d: first result after the reset is not a new run", round));
+      check_run($sformatf("round %0d", round), at_reset, 2);
+    end
+    disable_unit();
+    #(helper_cycles(20));
+    note("reset_core_start", $sformatf(
+         "round %0d: reset %0d cycles after the enable for %0d cycles, %0d results since",
+         round,
+         round,
+         length,
+         monitor.records.size() - at_reset
+         ));
+  end
+endtask
+
 // Reset values, refusals, read-only registers and the holding register
 task test_registers();
   logic [31:0] value;
