@@ -307,6 +307,7 @@ module mrl_tts_dmtd
   logic [7:0] core_resets_r;
   logic [7:0] core_resets_seen_r[2];
   logic       core_quiet;
+  logic       start_quiet_r;
 
   // Count core reset cycles
   always_ff @(posedge i_clk) begin
@@ -325,6 +326,15 @@ module mrl_tts_dmtd
   // the fields while the helper can still start a run from a request synchronized before it.
   assign core_quiet = core_resets_r == core_resets_seen_r[1];
 
+  // Keep, for the whole run, whether its start was clear of a core reset edge. A core reset just
+  // before a start sets G back between the tag count's last load and the copy, so that run is not
+  // checked against G.
+  always_ff @(posedge i_clk_dmtd) begin
+    if (!running_r) begin
+      start_quiet_r <= core_quiet;
+    end
+  end
+
   // A result reaches the core at most once per beat
   property p_result_spacing;
     @(posedge i_clk) disable iff (!i_rst_n) o_result_valid |=> !o_result_valid;
@@ -336,7 +346,7 @@ module mrl_tts_dmtd
   property p_run_count;
     @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) running_r && $past(
         running_r
-    ) |-> run_count_r == count_r - DMTD_COUNT_W'(glitch_r) + 1'b1;
+    ) && start_quiet_r |-> run_count_r == count_r - DMTD_COUNT_W'(glitch_r) + 1'b1;
   endproperty
   a_run_count :
   assert property (p_run_count);

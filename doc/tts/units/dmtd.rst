@@ -340,3 +340,6 @@ because both raise the lost flag.
 ``p_fields_held`` and ``p_fields_copied`` are not checked in the two helper cycles after a core reset
 edge, because the core reset moves the fields while the helper can still start a run that the core
 requested before the reset.
+``p_run_count`` is not checked in a run that the helper starts within two helper cycles of a core
+reset edge, because the reset can set G back between the last load of the tag count and the copy
+that starts the run. Such a run stops a few helper cycles later and delivers no result.
