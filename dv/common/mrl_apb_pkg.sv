@@ -84,6 +84,12 @@ package mrl_apb_pkg;
       free_time = $realtime;
     endtask
 
+    // Run one transfer whose setup phase is driven on the falling edge the caller is at
+    task transfer_at_edge(inout apb_transfer_t item);
+      free_time = $realtime;
+      transfer(item);
+    endtask
+
     task write(bit [11:0] address, bit [31:0] data, output bit error, input bit [3:0] strobe = 4'hF);
       apb_transfer_t item;
       item = '{write: 1, address: address, data: data, strobe: strobe, default: 0};

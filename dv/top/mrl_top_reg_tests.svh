@@ -798,3 +798,364 @@
       reg_access("PPS_OFFSET_HI (commit)", 1, regs.address("PPS_OFFSET_HI"), data, 0, COMMIT_WAIT_STATES);
       write_reg("PPS_CONTROL", 0);
     endtask
+
+    // Reads whose setup phase falls in the last reset cycle
+
+    localparam int RESET_READ_CHANNELS[4] = '{0, 6, 9, 15};
+    localparam int RESET_READ_FIRST_CHIP = 400;
+    localparam int RESET_READ_POLL_CYCLES = 1000;
+    localparam string LOOP_STATUS_ITEMS[7] = '{"STATUS", "LOCK_SUM", "CN0_SUM", "PROMPT_I", "PROMPT_Q",
+                                               "CARRIER_STEP", "CODE_STEP"};
+
+    // One read placed across the end of a reset, with the register read before the reset to show
+    // that it held something other than its reset value
+    typedef struct {
+      string name;
+      string label;
+      bit [11:0] address;
+      bit [31:0] expected;
+      bit refuse;
+      int waits;
+      bit loop_status;
+      string witness;
+      int witness_index;
+      bit [31:0] witness_reset;
+      bit moved;
+    } reset_read_t;
+
+    function bit find_reg(string name, int index, output reg_entry_t entry);
+      foreach (reg_map[k]) begin
+        if (reg_map[k].name == name && reg_map[k].index == index) begin
+          entry = reg_map[k];
+          return 1;
+        end
+      end
+      fail($sformatf("%s(%0d) is not in the register model", name, index));
+      return 0;
+    endfunction
+
+    function reset_read_t mapped_read(string name, int index = -1, bit moved = 1, string witness = "");
+      reg_entry_t entry, seen;
+      reset_read_t read;
+      void'(find_reg(name, index, entry));
+      read.name = name;
+      read.label = reg_label(entry);
+      read.address = reg_address(entry);
+      read.expected = entry.access == ACCESS_W ? 0 : entry.reset;
+      read.refuse = 0;
+      read.waits = name == "MEAS_DATA" ? MEAS_POP_WAIT_STATES : 1;
+      read.loop_status = name.len() > 8 && name.substr(0, 7) == "LOOP_CH_";
+      read.witness = witness == "" ? name : witness;
+      read.witness_index = witness == "" ? index : -1;
+      void'(find_reg(read.witness, read.witness_index, seen));
+      read.witness_reset = seen.reset;
+      read.moved = moved;
+      return read;
+    endfunction
+
+    function reset_read_t unmapped_read(bit [11:0] address);
+      reset_read_t read;
+      read = '{name: "", label: $sformatf("unmapped 0x%03h", address), address: address, expected: 0, refuse: 1,
+               waits: 1, loop_status: 0, witness: "", witness_index: -1, witness_reset: 0, moved: 0};
+      return read;
+    endfunction
+
+    // Pick two loop status words and one register of every other kind for a reset length
+    function void reset_read_list(int length, output reset_read_t list[$]);
+      int j, channel;
+      string global_names[6] = '{"SCRATCH", "INT_ENABLE", "INT_STATUS", "INT_PENDING", "ID", "VERSION"};
+      string fe_names[3] = '{"FE_IF_STEP", "FE_OVERRUN_COUNT", "FE_CONFIG"};
+      string time_names[6] = '{"TIME_CYCLE_LO", "EPOCH_PERIOD", "PPS_NEXT_LO", "TIME_SAMPLE_LO", "PPS_WIDTH",
+                               "EPOCH_SEQUENCE"};
+      string schedule_names[6] = '{"PPS_CONTROL", "EPOCH_NEXT_LO", "PPS_PERIOD_HI", "PPS_STATUS", "EPOCH_CONTROL",
+                                   "PPS_PERIOD_LO"};
+      string event_names[5] = '{"EVENT_LEVEL", "EVENT_POP", "EVENT_MERGED", "EVENT_CONTROL", "EVENT_STAMP_LO"};
+      string command_names[5] = '{"CMD_CODE_STEP", "CMD_SEED", "CMD_START_LO", "CMD_CONFIG", "CMD_ISSUE"};
+      string meas_names[3] = '{"MEAS_LEVEL", "MEAS_CONTROL", "MEAS_STATUS"};
+      string loop_names[4] = '{"LOOP_LOCK_CONFIG", "LOOP_CN0_CONFIG", "LOOP_LOSE_CONFIG", "LOOP_INIT_CODE_STEP"};
+      string acq_names[6] = '{"ACQ_CONFIG", "ACQ_STATUS", "ACQ_PRN_MASK", "ACQ_RESULT_FLAGS", "ACQ_DETECT",
+                              "ACQ_CENTER"};
+      string handover_names[6] = '{"HO_STATUS", "HO_MIN_LEAD", "HO_POWER_THRESHOLD", "HO_TARGET", "HO_CH_STATUS",
+                                   "HO_STATUS"};
+      bit [11:0] unmapped[6] = '{LOOP_RESERVED_FIRST + 9 * LOOP_CH_STRIDE, 12'hE00, 12'h700, 12'hC80, 12'h00C, 12'h4B8};
+      list.delete();
+      j = length - 1;
+      channel = RESET_READ_CHANNELS[j % 4];
+
+      // Add two loop status words, so that every item and channel comes up over the six lengths
+      for (int k = 0; k < 2; k++)
+        list.push_back(mapped_read({"LOOP_CH_", LOOP_STATUS_ITEMS[(2 * j + k) % 7]},
+                                   RESET_READ_CHANNELS[(2 * j + k) % 4]));
+
+      // Add one register of every region
+      list.push_back(mapped_read(global_names[j], -1, !(global_names[j] inside {"ID", "VERSION"})));
+      list.push_back(mapped_read(fe_names[j % 3]));
+      list.push_back(mapped_read(time_names[j]));
+      list.push_back(mapped_read(schedule_names[j]));
+      list.push_back(mapped_read(event_names[j % 5], -1, 1, event_names[j % 5] == "EVENT_POP" ? "EVENT_LEVEL" : ""));
+      if (j == 5) list.push_back(mapped_read("CH_STATUS", channel));
+      else list.push_back(mapped_read(command_names[j], -1, command_names[j] != "CMD_ISSUE"));
+      list.push_back(mapped_read("MEAS_DATA", -1, 1, "MEAS_LEVEL"));
+      list.push_back(mapped_read(meas_names[j % 3], -1, meas_names[j % 3] != "MEAS_STATUS"));
+      if (j < 4) list.push_back(mapped_read(loop_names[j]));
+      else list.push_back(mapped_read(j == 4 ? "LOOP_PROFILE_ORDER" : "LOOP_PROFILE_PLL_C0", j % 4));
+      list.push_back(mapped_read(acq_names[j], -1, acq_names[j] != "ACQ_RESULT_FLAGS"));
+      if (handover_names[j] == "HO_CH_STATUS") list.push_back(mapped_read("HO_CH_STATUS", channel, 0));
+      else list.push_back(mapped_read(handover_names[j]));
+      list.push_back(unmapped_read(unmapped[j]));
+    endfunction
+
+    // Reset and place four satellites whose chip 0 falls a few hundred samples after release
+    task place_reset_read_sky();
+      reset_dut(4);
+      rf.sample_number = 0;
+      rf.satellites.delete();
+      rf.band_limited = 0;
+      rf.format = FORMAT_REAL;
+      rf.if_hz = 4.092e6;
+      for (int s = 0; s < 4; s++) begin
+        real doppler, rate, phase;
+        doppler = real'(rng.range(-4000, 4000));
+        rate = (CHIP_RATE_HZ + doppler / CARRIER_TO_CODE) / SAMPLE_RATE_HZ;
+        phase = real'(CODE_LENGTH) - real'(RESET_READ_FIRST_CHIP + 60 * s) * rate;
+        rf.add_satellite(2 * s + 3, 45.0, doppler, phase);
+      end
+    endtask
+
+    // Set up the front end, the loops and four channels after a reset, and check one record
+    task restart_reset_read_traffic();
+      bit [31:0] words[86];
+      bit [63:0] last_start, applied, epoch;
+      bit refused;
+      set_front_end(FORMAT_REAL, IF_STEP_4092);
+      program_dump_lengths('{1, 1, 1, 1});
+      write_lock_settings();
+
+      // Start each channel on the next code epoch of its satellite
+      last_start = 0;
+      foreach (RESET_READ_CHANNELS[k]) begin
+        command_t command;
+        command = matched_start(apply_index(now()) + 16, rf.satellites[k]);
+        command.carrier_phase = truth_carrier_phase(rf.satellites[k], longint'(command.start_index));
+        issue(RESET_READ_CHANNELS[k], command, refused, applied);
+        if (refused) fail($sformatf("start of channel %0d refused", RESET_READ_CHANNELS[k]));
+        hand_rates(RESET_READ_CHANNELS[k], command);
+        if (command.start_index > last_start) last_start = command.start_index;
+      end
+
+      // Take a record after every start and compare it with the model
+      epoch = last_start + 64;
+      arm_oneshot(epoch, refused);
+      if (refused) fail($sformatf("one-shot epoch on sample %0d refused", epoch));
+      wait_record(epoch);
+      read_record(words);
+      if (taken.size() == 0) fail("record read with none expected");
+      else void'(check_record(words, taken.pop_front()));
+      read_expect("MEAS_LEVEL", 0, "after the record");
+    endtask
+
+    // Poll a loop status word until the channel's dumps have made it non-zero
+    task wait_loop_word(reset_read_t read);
+      bit [31:0] data;
+      bit error;
+      longint limit;
+      limit = now() + 6 * SAMPLES_PER_MS * FRAME_CYCLES;
+      forever begin
+        apb.read(read.address, data, error);
+        if (error) fail($sformatf("read %s refused", read.label));
+        if (data != 0) break;
+        if (now() > limit) begin
+          fail($sformatf("%s still 0 after 6 ms of tracking", read.label));
+          break;
+        end
+        wait_cycles(RESET_READ_POLL_CYCLES);
+      end
+    endtask
+
+    // Move the registers of every region away from their reset values with the channels running
+    task disturb_before_reset(int count);
+      bit [63:0] epoch;
+      bit refused;
+      longint pps_start;
+      write_reg("SCRATCH", 32'hC0DE_0000 + 32'(count));
+      write_reg("INT_ENABLE", 32'(regs.value("INT_EPOCH_READY_MASK")));
+      write_reg("EVENT_CONTROL", regs.put_field("EVENT_CONTROL_THRESHOLD", 3));
+      write_reg("MEAS_CONTROL", regs.put_field("MEAS_CONTROL_THRESHOLD", 200));
+
+      // Write search settings without starting a search
+      write_reg("ACQ_PRN_MASK", 32'h0000_0005);
+      write_reg("ACQ_CONFIG", regs.put_field("ACQ_CONFIG_DOPPLER_STEP", 2) |
+                              regs.put_field("ACQ_CONFIG_BIN_HALF_COUNT", 10));
+      write_reg("ACQ_CENTER", 32'h0000_1234);
+      write_reg("ACQ_DETECT", regs.put_field("ACQ_DETECT_DETECT_RATIO", 64) |
+                              regs.put_field("ACQ_DETECT_GUARD_STEPS", 3));
+      write_reg("ACQ_RESULT_PRN", 2);
+
+      // Aim the handover at a running channel, so that HO_STATUS shows CHANNEL_BUSY
+      write_reg("HO_TARGET", regs.put_field("HO_TARGET_PRN", 1) |
+                             regs.put_field("HO_TARGET_CHANNEL", RESET_READ_CHANNELS[1]));
+      write_reg("HO_MIN_LEAD", 2048);
+      write_reg("HO_POWER_THRESHOLD", 32'h0006_0000);
+
+      // Enable PPS with its first edge far away
+      write_reg("PPS_WIDTH", 300);
+      timing.pps_width = 300;
+      write_reg("PPS_GUARD", 64);
+      timing.pps_guard = 64;
+      pps_commit(0, 1000 * 65536);
+      pps_start = now() + 1_000_000;
+      write_reg("PPS_START_LO", pps_start[31:0]);
+      write_reg("PPS_START_HI", pps_start[63:32]);
+      regs.write("PPS_CONTROL", 1, refused);
+      expect_equal("PPS enable PSLVERR", refused, timing.write_pps_enable(1, pps_start, last_access()));
+
+      // Arm a far periodic schedule, merge two events into one entry and leave a record in the FIFO
+      arm_periodic(apply_index(now()) + 500_000, 1000);
+      event_pulse(2, 10);
+      event_pulse(2, 100);
+      epoch = apply_index(now()) + 40;
+      arm_oneshot(epoch, refused);
+      if (refused) fail($sformatf("one-shot epoch on sample %0d refused", epoch));
+      wait_record(epoch);
+      expect_equal("o_irq before the reset", pins.irq, 1);
+    endtask
+
+    // Move the registers that the common disturbance leaves alone
+    task prepare_reset_read(reset_read_t read);
+      case (read.name)
+        "FE_OVERRUN_COUNT": begin
+          strobe_gap = 3;
+          wait_cycles(40);
+          strobe_gap = FRAME_CYCLES;
+          wait_cycles(10);
+        end
+        "FE_CONFIG": begin
+          set_front_end(FORMAT_COMPLEX, IF_STEP_4092);
+          wait_cycles(10);
+        end
+        "EVENT_STAMP_LO": check_event_pops(1);
+        "ACQ_STATUS": begin
+          write_reg("ACQ_CONTROL", regs.put_field("ACQ_CONTROL_START", 1));
+          wait_cycles(20);
+        end
+        default: ;
+      endcase
+    endtask
+
+    // Read the witness of a read and require that it differs from its reset value
+    task check_witness(reset_read_t read);
+      bit [31:0] data;
+      bit error;
+      if (read.witness == "") return;
+      if (read.witness_index < 0) apb.read(regs.address(read.witness), data, error);
+      else apb.read(regs.indexed(read.witness, read.witness_index), data, error);
+      if (error) fail($sformatf("read %s refused", read.witness));
+      $display("[%0d] before the reset %s(%0d) reads 0x%08h, reset value 0x%08h", now(), read.witness,
+               read.witness_index, data, read.witness_reset);
+      if (!read.moved) return;
+      checks++;
+      if (data == read.witness_reset)
+        fail($sformatf("%s(%0d) holds its reset value 0x%08h before the reset", read.witness, read.witness_index,
+                       data));
+    endtask
+
+    // Check the pins that must be low in a cycle in which i_rst_n is low
+    function void check_reset_pins(int cycle, int length);
+      string where;
+      where = $sformatf("in reset cycle %0d of %0d", cycle, length);
+      expect_equal({"o_pready ", where}, apb.vif.pready, 0);
+      expect_equal({"o_pslverr ", where}, apb.vif.pslverr, 0);
+      expect_equal({"o_prdata ", where}, apb.vif.prdata, 0);
+      expect_equal({"o_irq ", where}, pins.irq, 0);
+      expect_equal({"o_pps ", where}, pins.pps, 0);
+    endfunction
+
+    // Hold reset for length cycles, drive the setup phase of the read in the last of them and its
+    // access phase from the cycle in which i_rst_n is high again
+    task reset_with_read(int length, reset_read_t read);
+      apb_transfer_t item;
+      longint completed;
+      item = '{write: 0, address: read.address, strobe: 4'h0, default: 0};
+      @(negedge pins.clk);
+      pins.rst_n = 0;
+      in_reset = 1;
+      for (int cycle = 1; cycle < length; cycle++) begin
+        #1 check_reset_pins(cycle, length);
+        @(negedge pins.clk);
+      end
+
+      // Release on the falling edge that starts the access phase, so cycle 0 follows it
+      fork
+        apb.transfer_at_edge(item);
+        begin
+          #1 check_reset_pins(length, length);
+          @(negedge pins.clk);
+          pins.rst_n = 1;
+          origin = bench_cycle + 1;
+          reset_models();
+          foreach (corr.dump_lengths[p]) corr.dump_lengths[p] = 1;
+          rf.sample_number = 0;
+          in_reset = 0;
+        end
+      join
+
+      // Count the access cycles from the one in which i_rst_n is high again (cycle -1)
+      completed = item.end_cycle - origin;
+      $display("[%0d] reset of %0d cycles, %s from its last cycle: 0x%08h, PSLVERR %b, %0d wait states", now(),
+               length, read.label, item.data, item.error, item.wait_states);
+      expect_equal($sformatf("%s after a %0d-cycle reset", read.label, length), item.data, read.expected);
+      expect_equal($sformatf("%s PSLVERR after a %0d-cycle reset", read.label, length), item.error, read.refuse);
+      expect_equal($sformatf("%s wait states after a %0d-cycle reset", read.label, length), item.wait_states,
+                   read.waits);
+      expect_equal($sformatf("%s completing cycle after a %0d-cycle reset", read.label, length), completed,
+                   read.waits - 1);
+    endtask
+
+    // Read the register again in the normal way
+    task read_after_release(reset_read_t read);
+      apb_transfer_t item;
+      bit [31:0] expected;
+      longint u;
+      item = '{write: 0, address: read.address, strobe: 4'h0, default: 0};
+      apb.transfer(item);
+      u = item.setup_cycle + 1 - origin;
+      expected = read.expected;
+      if (read.name == "TIME_CYCLE_LO") expected = 32'(u);
+      if (read.name == "TIME_SAMPLE_LO") expected = 32'(apply_index(u - 1));
+      expect_equal($sformatf("%s read again in cycle %0d", read.label, u), item.data, expected);
+      expect_equal($sformatf("%s PSLVERR read again", read.label), item.error, read.refuse);
+      expect_equal($sformatf("%s wait states read again", read.label), item.wait_states, read.waits);
+    endtask
+
+    task test_reset_read();
+      reset_read_t list[$];
+      int count;
+      build_reg_map();
+      lock_settings = '{lock_window: 1, lock_declare: LOCK_DECLARE, lock_lose: LOCK_LOSE,
+                        cn0_window: 1, cn0_declare: CN0_DECLARE, cn0_lose: CN0_LOSE};
+      place_reset_read_sky();
+      stream_on = 1;
+      wait_cycles(20);
+      restart_reset_read_traffic();
+      count = 0;
+      for (int length = 1; length <= 6; length++) begin
+        reset_read_list(length, list);
+        foreach (list[k]) begin
+          count++;
+          if (list[k].loop_status) wait_loop_word(list[k]);
+          disturb_before_reset(count);
+          prepare_reset_read(list[k]);
+          check_witness(list[k]);
+          reset_with_read(length, list[k]);
+          read_after_release(list[k]);
+          restart_reset_read_traffic();
+        end
+      end
+      $display("[%0d] %0d resets, %0d records and %0d dumps checked", now(), count, records_checked, dumps_checked);
+      checks++;
+      if (records_checked != count + 1)
+        fail($sformatf("%0d records checked, expected %0d", records_checked, count + 1));
+      checks++;
+      if (dumps_checked == 0) fail("no dump checked");
+      stream_on = 0;
+    endtask

@@ -25,7 +25,7 @@ package mrl_top_test_pkg;
       all_tests = {all_tests, "lock_lost", "lock_lost_defaults", "lock_lost_profiles"};
       all_tests = {all_tests, "reg_reset", "reg_readback", "reg_refusal", "reg_refusal_traffic", "reg_wait_states",
                    "reg_pps_commit_wait"};
-      all_tests = {all_tests, "pps_commit_beside_pulse", "reset_strobe"};
+      all_tests = {all_tests, "pps_commit_beside_pulse", "reset_strobe", "reset_read"};
     endfunction
 
     task run_named(string names);
@@ -85,6 +85,7 @@ package mrl_top_test_pkg;
         "reg_pps_commit_wait": test_reg_pps_commit_wait();
         "pps_commit_beside_pulse": test_pps_commit_beside_pulse();
         "reset_strobe": test_reset_strobe();
+        "reset_read": test_reset_read();
         "data_bits_short": test_data_bits('{1, 2, 4, 5});
         "data_bits_long": test_data_bits('{10, 20, 2, 4});
         default: fail($sformatf("unknown test %s", name));
