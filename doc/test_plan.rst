@@ -377,8 +377,28 @@ Tests
        that strobe alone, ``TIME_CYCLE_LO`` must equal its access cycle and ``FE_OVERRUN_COUNT``
        must read 0. Four channels are then started again, and a one-shot epoch on sample 60 must
        carry stamp 300 and match the model in every word. No RTL assertion may fire, so a fired one
-       fails the test. The test is the last of the list, because such a failure ends the run
+       fails the test. The test comes second to last in the list, before reset_read, because such a
+       failure ends the run
      - reset
+   * - reset_read
+     - Four satellites at 45 dB-Hz are tracked in closed loop on channels 0, 6, 9 and 15 with 1 ms
+       dumps and lock windows of one dump. For each reset of 1 to 6 cycles, 14 reads are each placed
+       across the end of a reset of their own: the setup phase in the last cycle in which
+       ``i_rst_n`` is low, and the access phase from the next cycle, with ``i_psel`` and
+       ``i_penable`` held until ``o_pready``. Two of the 14 are loop status words, taken so that
+       every item and every tracked channel comes up over the six lengths, and each must read
+       non-zero before its reset. The other twelve cover every region of the map, with
+       ``MEAS_DATA`` at every length, and one unmapped word. Before each reset the bench moves the
+       registers away from their reset values (``SCRATCH`` and the settings written, a record and a
+       merged event entry waiting, PPS enabled, both epoch schedules armed, ``o_irq`` high, and for
+       single reads a search running, dropped strobes or the complex format), and every read whose
+       register can be moved must first read other than its reset value. In every reset cycle ``o_pready``, ``o_pslverr``, ``o_irq``, ``o_pps`` and
+       ``o_prdata`` must be low. Each read must complete in cycle 0 (cycle 1 for ``MEAS_DATA``) with
+       the reset value of the register model, and with PSLVERR for the unmapped word only. The
+       register is then read again, the front end, the loops and the channels are set up again, and
+       a one-shot record must match the model. Dumps and visits are checked throughout, and no RTL
+       assertion may fire. The test is the last of the list, because such a failure ends the run
+     - reset, APB
 
 Register header check
 =====================
