@@ -171,6 +171,7 @@ Channel status
 The register block requests the status word from ``mrl_loop`` in the setup phase of the read,
 with channel c and item ``(offset - 0x100 - 0x20c) / 4``, and returns ``o_stat`` in the access
 phase without a wait state. The word therefore shows the channel as it stands in the setup cycle.
+A read whose setup cycle has ``i_rst_n`` low returns 0, the reset value of every status word.
 A dump whose update leaves the engine in the setup cycle or earlier is included, and a dump that
 has not passed its commit cycle is not.
 
