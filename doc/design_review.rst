@@ -349,11 +349,24 @@ fixed at its cause unless the last column says it is open.
        fired ``a_accept_spacing`` or ``a_index_step``, because their look-back reached across the
        reset, although the design accepted the strobe as sample 0.
      - low
-     - Every property whose look-back can span a reset counts cycles since that reset and checks only
-       values from after it. The same was done in the FFT output hold check and in the DDMTD's
-       lost-flag and field-copy checks, which a core reset or a disable could also trip.
+     - Both properties count cycles since the reset and check only values from after it. The same
+       was done in the FFT output hold check and in the DDMTD's lost-flag and field-copy checks,
+       which a core reset or a disable could also trip.
      - ``top.reset_strobe`` for the front end. The FFT and DDMTD checks were tried only in benches
        that are not kept, and no kept test resets them in that window.
+   * - A loop status read whose setup phase fell in the last cycle of a reset of 1 to 6 cycles fired
+       ``p_status_requested`` in the first cycle after the reset. The check compared the access phase
+       with a flop holding the request of the cycle before, and the reset had gated that request
+       off. The read returned 0 after its one wait state, as specified.
+     - low
+     - The check applies only to a read whose setup cycle was out of reset. Every concurrent property
+       of both tops was then read for a look-back that can reach a reset of its own domain, whether
+       through ``$past`` and its kin or through a flop that samples a value for a later compare. One
+       more was found. The DDMTD's ``p_run_count`` compared a run started just after a core reset
+       with the glitch threshold that the reset had set back, and it now checks only runs whose
+       start was clear of a core reset. Five look-backs that reach across a reset and hold there
+       are listed in the known issues.
+     - ``top.reset_read``, ``tts_dmtd.reset_core_start``
    * - The handover unit's round-robin pick indexed the acquire-mode mailboxes with a signed 4-bit
        value, so in a four-state simulator channels 8 to 15 read as x and were never picked, and a
        netlist simulation from X carried the unknown to ``o_irq``.

@@ -196,36 +196,59 @@ Weaknesses and untested paths
        chance per seed that neither flag falls within its window. Both were run on the default seed.
    * - Assertions after a reset in the FFT and DDMTD
      - ``a_outputs_held`` of ``mrl_fft`` and ``p_lost_after_silence``, ``p_fields_held`` and
-       ``p_fields_copied`` of the DDMTD now skip the cycles whose look-back reaches before a reset.
-       No kept test resets these units inside that window, so only the front-end case is tested
-       (``top.reset_strobe``).
+       ``p_fields_copied`` of the DDMTD skip the cycles whose look-back reaches before a reset. No
+       kept test resets these units inside that window.
+   * - Look-backs kept across a reset
+     - Five properties read a value from the last reset cycle in the first cycle after it and hold
+       there, so they were left as they are. ``p_setup_first`` of ``mrl_tts_csr`` (an assumption)
+       reads ``i_psel``, which the master drives through the reset. ``a_toggle_cause`` of the
+       reference stamp unit sees ``toggle_r``, which has no reset and holds. ``p_ack_needs_req`` of
+       the handshake sees ``ack_r`` loaded from ``req_sync`` in reset. ``a_replica_near`` of the
+       cross-correlation line has no reset and holds for any value of its pipeline. ``p_enable_judged``
+       of the PPS unit holds only because ``enable_blocked_r`` resets to 1 and ``PPS_START`` to 0, so
+       a change of either reset value would make it fire in the first cycle after a reset.
+   * - Snapshot RAM address check at power-up
+     - ``a_addr_range`` of ``mrl_fe_snap_ram`` has no reset qualifier and fires at the first clock
+       edge when the flops start at random values, before the reset clears the write register. The
+       benches that include ``mrl_fe`` start from zero, so it does not fire there. It was seen in a
+       scratch run with ``--x-initial unique``, which is not kept.
+   * - Reads set up in the last reset cycle
+     - ``top.reset_read`` reads one register of each region at each reset length, so most
+       registers are read at one length only, and writes set up in reset are not tested. Some
+       registers (``ID``, ``VERSION``, ``CMD_ISSUE``, ``MEAS_STATUS``, ``ACQ_RESULT_FLAGS``,
+       ``HO_CH_STATUS``) read the same before and after the reset, and most read 0 whether they take
+       their value in the first access cycle or one cycle later, so the test does not pin that cycle
+       for them.
+   * - Top-level read checks
+     - ``check_epoch_control_readback`` passes a 65-bit value to a 64-bit compare, so the PSLVERR of
+       that ``EPOCH_NEXT`` read is dropped. The ``PPS_EDGE`` and ``EVENT_STAMP`` reads of the
+       top-level tests ignore PSLVERR, and the ``PPS_EDGE`` check skips reads within 8 cycles of an
+       edge for a reason not examined. An ``EPOCH_NEXT`` read in the cycle after a fall is not
+       directed, and was not hit on the default seed.
+   * - Top-level tests run alone
+     - The random draws carry on from test to test in one binary, so a test run alone sees other
+       scenes. Only the four tests that mutant rows name alone (``registers``, ``measure``,
+       ``hold_reset``, ``visits``) were run alone.
    * - PPS disable in the top-level model
      - The bench's model applies a PPS disable written in cycle ``w`` before it steps cycle
        ``w + 1``, so it would drop an edge due in ``w + 1``, which the specification still drives.
        No test writes a disable in the cycle before an edge.
-   * - Loop status read across a reset
-     - A loop status read requests its word in the setup phase, and the request is gated by the reset.
-       If the reset ends between the setup and the access phase of such a read, the access completes
-       with a word that was never requested, and ``p_status_requested`` of ``mrl_csr_loop`` would
-       fire. Found by reading the assertions, not tested.
    * - Register tests without traffic
      - The read-back and wait-state tests still run with the sample stream stopped.
        ``top.reg_refusal_traffic`` repeats the refusals while channels track and epochs and PPS edges
        run.
-   * - Mutant row 9
-     - Its test ``top.measure`` fails on the unmutated design when it runs alone
-       (``make test-top TOP_TESTS=measure``, three ``EPOCH_NEXT`` mismatches), because it passes only
-       after ``top.registers``. The mutant run narrows the row to that test alone, so its kill does
-       not show that the test catches the fault. The other rows that name one top-level test
-       (``registers``, ``hold_reset``, ``visits``) pass alone.
    * - Mutant row 33
      - Killed only by the acquisition bench's search watchdog, which the mutant runs set to
        17,000,000 cycles. ``make test-acq`` keeps the bench's 40,000,000 cycles and so does not check
        that limit. A test added with a longer search would fail in the acquisition rows that reach it
        and count as their kill, so the limit in ``scripts/mutants.py`` must then be raised.
-   * - Concurrent assertions in the acquisition proofs
-     - The formal front end drops concurrent assertions, so ``code_order`` proves only the immediate
-       ones. The ``a_*`` assertions of the acquisition units are checked in simulation only.
+   * - Concurrent assertions in the proofs
+     - ``read_slang`` defines ``SYNTHESIS`` unless told otherwise, so no proof reads the concurrent
+       assertions, which lie under ``ifndef SYNTHESIS``. Yosys would reject them if they were read.
+       The proofs cover the ``ifdef FORMAL`` checks, and the concurrent assertions (the ``a_*`` of
+       the acquisition units and the handshake's properties among them) are checked in simulation
+       only. The PPS unit's formal checks skip the first cycle after each reset, so the enable rule
+       is checked there in simulation only.
    * - Long integrations
      - Tested at T = 2 ms and N = 6 and on one PRN and bin. A refused capture inside a cell is not
        tested.
@@ -371,7 +394,10 @@ Weaknesses and untested paths
    * - DDMTD field change right after a disable
      - An enable, a disable and a field change within about four core cycles can let the helper copy
        the fields in the edge they change. That run is never started by the core, so no result or
-       flag from it is used, but the ``p_fields_copied`` assertion could fire. Not tested.
+       flag from it is used, but the ``p_fields_copied`` assertion could fire. A disable followed one
+       core cycle later by a field write, while the helper starts a run in that cycle, can likewise
+       fire ``p_fields_held`` or ``p_run_count`` within a phase window of about T/N. Found by
+       reasoning, not tested.
    * - Receive stamps with a slow local clock
      - When the local clock is slower than the reference, the local beat edge that dates the phase
        can be uncertain by one beat, and the middle value used costs up to 250 ps within the

@@ -112,6 +112,7 @@ figure. The known issues list every missed target and open weakness. The figures
 | Acquisition map against NumPy | agreement | peak-normalized difference 0.028 against a bound of 0.05, same peak (`acq.numpy_map`) | `make test` |
 | Register map, C header against the specification | every offset, field and reset value equal | 458 header names against 115 registers, no difference | `make lint` |
 | Reset in mid-traffic | the strobe in cycle 0 after a reset accepted as sample 0, no assertion fired | 18 resets of 1 to 6 cycles placed 1 to 3 cycles after an accepted strobe, each strobe in cycle 0 counted as sample 0, with assertions on (`top.reset_strobe`) | `make test` |
+| Reads across the end of a reset | each read served after its wait states with its reset value, no assertion fired | 84 reads with channels tracking, 14 for each reset of 1 to 6 cycles, each with its setup phase in the last reset cycle; 12 of them loop status words that read non-zero before their reset; every read with its reset value and wait states, and a record matching the model after each (`top.reset_read`) | `make test` |
 | Register map at the top | reset values, read-back, refusals and wait states as specified | all pass, including the refusals repeated with channels tracking and epochs and PPS edges running (`top.reg_reset`, `top.reg_readback`, `top.reg_refusal`, `top.reg_refusal_traffic`, `top.reg_wait_states`, `top.reg_pps_commit_wait`) | `make test` |
 | Code and carrier jitter, 35 to 45 dB-Hz, 0.5, 0.25 and 0.1 chip | within 25% of the thermal-noise formulas | carrier 1.04 to 1.09, code 0.93 to 1.05 times the formula (`loop.jitter`) | `make test` |
 | Handover frequency error at 42 dB-Hz | within 20 Hz in 95 of 100 trials | 94 of 100, RMS 9.5 Hz, missed after two attempts (`ffe.handover_rate`) | `make test` |
@@ -232,6 +233,7 @@ shipped sources. A target is the requirements' or the plan's figure, as named.
 | Holdover (T2) | entry on faults of the selected source only, exit after R updates | every fault of the DDMTD source with exit after R results, pulse mode with the reference and helper clocks stopped and pulses removed and restored, the pulse and firmware updates checked against the servo model (`tts.hold_dmtd`, `tts.hold_pulse`, `tts.hold_firmware`) | `make test-tts` |
 | Registers and interrupts | as specified | reset values, read-back, refusals, wide reads, FIFO, all 14 interrupt sources (`tts.reg_*`, `tts.fifo`, `tts.interrupts`) | `make test-tts` |
 | Each reset alone in mid-traffic | as specified, first access after it served | core, helper and reference resets (`tts.reset_core`, `tts.reset_helper`, `tts.reset_ref`) | `make test-tts` |
+| Core reset as a DDMTD run starts | first access served, no result while disabled, no assertion fired | core resets 0 to 7 cycles after an enable while the helper starts its run, then a new run after the next enable (`tts_dmtd.reset_core_start`) | `make test-tts_dmtd` |
 | Servo against a floating-point filter | within the bound derived from the loop | worst 0.90 against 5.91 (2^-16 cycle), same settling (`tts_servo.response_dmtd`); every output bit-exact to the fixed-point model (`tts_servo.exact_*`) | `make test-tts_servo` |
 | Proofs | pass | handshake across either reset (PDR), timestamp FIFO (k-induction), time-of-day step and its carry-save sums (k-induction) | `make formal` |
 | Planted faults | every one killed | 10 of 10 rows of the core killed | `make mutants` |
