@@ -106,7 +106,7 @@ Missed or unmeasured targets
        at the same kind of pin. The hold repair of the flow ends
        before detailed routing, so it leaves too little margin at these macro pins.
    * - ``pnr.mrl_time``
-     - ``make pnr UNIT=mrl_time`` on this release's sources misses setup at the slow corner after
+     - ``make pnr UNIT=mrl_time`` on the sources that synthesis reads in this release misses setup at the slow corner after
        global route by 0.142 ns at ``u_pps/commit_refused_r`` and by under 0.005 ns at
        ``u_pps/commit_apply_r`` (first attempt on these sources). Both paths run from the cycle
        counter through the edge compare of the running schedule into the registered commit judge,
@@ -135,7 +135,7 @@ Missed or unmeasured targets
        0.223 ns slow and 0.200 ns fast, die 1.92 mm square). Global route had not finished when
        these figures were written.
    * - ``pnr.mrl_ffe``
-     - ``make pnr UNIT=mrl_ffe`` on this release's sources misses setup at the slow corner after
+     - ``make pnr UNIT=mrl_ffe`` on the sources that synthesis reads in this release misses setup at the slow corner after
        global route by up to 0.291 ns at 12 endpoints (total −1.531 ns), every one an output reached
        from a unit input (worst ``i_result`` to ``o_refusal``), where the chip-port budgets of a unit
        run leave 4.887 ns. Inside the design these ports connect to other units, not to pads. The
@@ -158,17 +158,16 @@ Missed or unmeasured targets
        and left −6.38 ns of setup slack (total −4,488 ns), worse than the looser floorplan, so the
        setting was not kept. Registering the outputs of each unit that feed another unit through
        logic was not done, and the run was stopped after global placement.
-   * - CI time
-     - Missed. ``taskset -c 0,1 bash .ci/run`` on this release's RTL, benches and proofs took 3,608 s
-       (60 minutes) on 2 cores, against the 45 minutes that CI must fit on such a machine, with two
-       layouts and another test run loading the other cores (load average about 8 on 8 cores): lint
-       28 s, elab 19 s, test 2,127 s, formal 461 s and mutants 968 s. Running the formal jobs one per
-       core, judging row 7 by its proof, narrowing five mutant rows to their killing test, a search
-       watchdog of 17,000,000 cycles for the acquisition rows and unoptimized builds of the short
-       benches cut formal and mutants from 564 s and 1,241 s in the run before them on the same
-       machine, but ``make test`` is CPU-bound at about 3,400 s of bench time, most of it in the
-       acquisition bench's one simulation and the top-level data-bit and loss-of-lock tests, which
-       simulate tens of milliseconds of signal. Coverage is not part of CI and is run by hand.
+   * - CI time under load
+     - ``taskset -c 0,1 bash .ci/run`` on this release's RTL, benches and proofs took 2,200 s
+       (37 minutes) on 2 cores of an 8-core machine whose other cores were nearly idle, within the
+       45 minutes that CI must fit on a 2-core machine: lint 20 s, elab 13 s, test 1,365 s, formal
+       248 s and mutants 547 s. The same command on the previous release took 3,608 s while two
+       layouts and another test run loaded the other cores (load average about 8), so the margin
+       depends on the machine's load. ``make test`` is CPU-bound, most of it in the acquisition
+       bench's one simulation and the top-level data-bit and loss-of-lock tests, which simulate tens
+       of milliseconds of signal. A dedicated 2-core machine was not tried. Coverage is not part of
+       CI and is run by hand.
 
 Weaknesses and untested paths
 -----------------------------

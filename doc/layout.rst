@@ -173,7 +173,7 @@ machine shared with other jobs (load average 10 to 30 on 8 cores). Wall times ar
 The ``mrl_csr`` run was stopped during placement when the
 pin hook was added and was resumed from placement, so its synthesis (145 s) and floorplan (405 s)
 times come from the first call. The ``mrl_csr`` run was stopped during detailed routing at 14:29
-for lack of time. ``mrl_time`` and ``mrl_ffe`` were laid out again on this release's sources
+for lack of time. ``mrl_time`` and ``mrl_ffe`` were laid out again on the sources that synthesis reads in this release
 (section Runs of this release).
 
 .. list-table::
@@ -347,7 +347,7 @@ Four more runs were made on 20 December 2026 after the table above, each with ``
 Runs of this release
 --------------------
 
-``mrl_time`` and ``mrl_ffe`` were laid out again on this release's sources with
+``mrl_time`` and ``mrl_ffe`` were laid out again on the sources that synthesis reads in this release, with
 ``make pnr UNIT=<unit> NUM_CORES=2``, started on 21 December 2026 at 12:34 UTC (``mrl_ffe``) and
 12:36 UTC (``mrl_time``), each pinned to two cores of a machine shared with other jobs at a load
 average of about 8. Both used the shared configuration and constraints. Detailed routing was still

@@ -121,10 +121,13 @@ at macro pins are expected at this stage.
 Measured figures
 ----------------
 
-The figures below come from one call of ``make synth`` on the sources of this release, started on
+The figures below come from one call of ``make synth``, started on
 21 December 2026 at 13:03 UTC. The flow's synthesis step took 3,957 s of wall time on 2 cores
 (``taskset -c 2,3``) of a machine shared with other jobs at a load average of about 8, and the whole
 target 4,363 s.
+A later call on the current sources, which differ from those only in checker code that synthesis
+does not read, gave the same cell and flop counts and the same worst setup slack after buffering,
+in 1,479 s for the whole target with ``NUM_CORES=2`` on a lightly loaded machine.
 
 Cells by unit (local cells of every module under each top-level instance, with the SRAM macros
 counted as one cell each), summed from the per-module statistics in ``build/synth/synth_stat.txt``:

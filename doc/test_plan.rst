@@ -1533,18 +1533,18 @@ Run time
 --------
 
 A ``taskset -c 0,1 bash .ci/run`` of this release's RTL, benches and proofs, on a clean clone
-with 2 cores of an 8-core machine whose other cores ran two layouts and another test run, gave
-these times. The compiler cache had 1,599 hits and 594 misses.
+with 2 cores of an 8-core machine whose other cores were nearly idle, gave these times. The
+compiler cache had 1,599 hits and 594 misses.
 
 ================ ======== ===============================================================
 Step             Time (s) Result
 ================ ======== ===============================================================
-``make lint``          28 clean
-``make elab``          19 clean
-``make test``       2,127 209 passed, 0 failed, 4 failing tests listed in the known issues
-``make formal``       461 29 passed
-``make mutants``      968 36 killed, 3 proven equivalent, 1 waived (row 17)
-Total               3,608 exit 0
+``make lint``          20 clean
+``make elab``          13 clean
+``make test``       1,365 212 passed, 0 failed, 4 failing tests listed in the known issues
+``make formal``       248 29 passed
+``make mutants``      547 36 killed, 3 proven equivalent, 1 waived (row 17)
+Total               2,200 exit 0
 ================ ======== ===============================================================
 
 Gate-level check
