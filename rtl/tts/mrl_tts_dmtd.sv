@@ -151,8 +151,8 @@ module mrl_tts_dmtd
       .o_sync (running_sync)
   );
 
-  // Copy the fields while stopped. They are stable for the whole run, because the core only asks
-  // for a run while enabled.
+  // Copy the fields while stopped. They cannot change while the core requests a run. A run from a
+  // request just withdrawn can copy them as they change, but the core takes no result from it.
   always_ff @(posedge i_clk_dmtd) begin
     if (!i_dmtd_rst_n) begin
       k_r      <= K_RESET;
@@ -304,34 +304,44 @@ module mrl_tts_dmtd
   assign o_mismatch        = mismatch_level;
 
 `ifndef SYNTHESIS
-  logic [7:0] core_resets_r;
-  logic [7:0] core_resets_seen_r[2];
-  logic       core_quiet;
-  logic       start_quiet_r;
+  localparam int FIELDS_W = K_W + M_W + GLITCH_W;
 
-  // Count core reset cycles
+  logic [         7:0] request_count_r;
+  logic [FIELDS_W-1:0] request_fields_r;
+  logic                previous_run_r;
+  logic [         7:0] previous_request_r;
+  logic                judged_r;
+  logic [FIELDS_W-1:0] judged_fields_r;
+
+  // Number the run requests and keep the fields of each
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      core_resets_r <= core_resets_r + 1'b1;
+      request_count_r <= '0;
+    end else if (run_nxt && !run_r) begin
+      request_count_r  <= request_count_r + 1'b1;
+      request_fields_r <= {ctrl_k, ctrl_m, ctrl_glitch};
     end
   end
 
-  // Keep the counts of the last two helper cycles
+  // Read the request straight from the core, as the copy reads the fields, so that both see it at
+  // the same helper edge.
   always_ff @(posedge i_clk_dmtd) begin
-    core_resets_seen_r[0] <= core_resets_r;
-    core_resets_seen_r[1] <= core_resets_seen_r[0];
+    if (!i_dmtd_rst_n) begin
+      previous_run_r <= 1'b0;
+    end else begin
+      previous_run_r <= run_r;
+    end
+    previous_request_r <= request_count_r;
   end
 
-  // Skip the field checks for two helper cycles after a core reset edge, because the reset moves
-  // the fields while the helper can still start a run from a request synchronized before it.
-  assign core_quiet = core_resets_r == core_resets_seen_r[1];
-
-  // Keep, for the whole run, whether its start was clear of a core reset edge. A core reset just
-  // before a start sets G back between the tag count's last load and the copy, so that run is not
-  // checked against G.
+  // Judge a run whose start edge and the edge before it both see one unbroken request, because the
+  // fields cannot change while a request is up. A run started from a request that a disable or a
+  // core reset has withdrawn is not judged. The judgement loads with the copy at the start edge, so
+  // the assertions see it from the first running cycle.
   always_ff @(posedge i_clk_dmtd) begin
     if (!running_r) begin
-      start_quiet_r <= core_quiet;
+      judged_r        <= run_r && previous_run_r && request_count_r == previous_request_r;
+      judged_fields_r <= request_fields_r;
     end
   end
 
@@ -342,29 +352,31 @@ module mrl_tts_dmtd
   a_result_spacing :
   assert property (p_result_spacing);
 
-  // The shared tag count trails the helper count by G - 1 while enabled
+  // The shared tag count trails the helper count by G - 1 in a judged run
   property p_run_count;
     @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) running_r && $past(
         running_r
-    ) && start_quiet_r |-> run_count_r == count_r - DMTD_COUNT_W'(glitch_r) + 1'b1;
+    ) && judged_r |-> run_count_r == count_r - DMTD_COUNT_W'(glitch_r) + 1'b1;
   endproperty
   a_run_count :
   assert property (p_run_count);
 
-  // The copied fields hold for the whole run
+  // The copy holds while running, and a judged start keeps the copy before it
   property p_fields_held;
-    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) running_r && core_quiet |-> $stable(
+    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) running_r && ($past(
+        running_r
+    ) || judged_r) |-> $stable(
         {k_r, m_r, glitch_r}
     );
   endproperty
   a_fields_held :
   assert property (p_fields_held);
 
-  // The copy matches the register when it is taken
+  // The copy of a judged run holds the fields of its request
   property p_fields_copied;
-    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) core_quiet && $rose(
+    @(posedge i_clk_dmtd) disable iff (!i_dmtd_rst_n) $rose(
         running_r
-    ) |-> {k_r, m_r, glitch_r} == {ctrl_k, ctrl_m, ctrl_glitch};
+    ) && judged_r |-> {k_r, m_r, glitch_r} == judged_fields_r;
   endproperty
   a_fields_copied :
   assert property (p_fields_copied);

@@ -165,10 +165,13 @@ result                           helper    core      ``mrl_cdc_handshake``, 129 
 
 The fields are copied while the helper is stopped, rather than read directly. A write that disables
 the DDMTD can be followed two core cycles later by a write of new fields while the helper still runs,
-and the copy keeps those helper cycles on the old fields. The core raises its run request only while
-``ENABLE`` is 1, when the fields cannot change, so they are stable for at least two helper cycles
-before the helper starts. The copy is constrained like the first flop of a synchronizer, one helper
-period, datapath only.
+and the copy keeps those helper cycles on the old fields. The fields cannot change while the core
+requests a run, and the helper starts at least two helper cycles after its synchronizer first samples
+the request, so in every run that the core still requests at its start the fields are stable for at
+least two helper cycles before the copy. The synchronizer can still hold a request that a disable or
+a core reset has just withdrawn. The helper can then start a short run and copy the fields in the
+cycle in which a write or the core reset changes them, but the core takes no result from that run.
+The copy is constrained like the first flop of a synchronizer, one helper period, datapath only.
 
 The handshake's destination side is held in reset by ``i_rst_n`` and until the run has started. A
 destination in reset acknowledges and drops every request it sees, so a result in flight when you
@@ -321,9 +324,10 @@ Property                     Meaning
 ``p_first_no_delta``         the first result of a run has no change
 ``p_offer_stable``           an offered result holds until taken or replaced
 ``p_result_spacing``         two results never reach the core in consecutive cycles
-``p_run_count``              the tag count trails the helper count by G − 1 while running
-``p_fields_held``            the helper's copy of the fields holds while running
-``p_fields_copied``          the copy equals the register when the helper starts a run
+``p_run_count``              the tag count trails the helper count by G − 1 while a judged run runs
+``p_fields_held``            the helper's copy of the fields holds while running, from before the start
+                             of a judged run
+``p_fields_copied``          the copy at the start of a judged run holds the fields of its request
 ``p_run_after_stop``         the core raises its run request only after it has seen the helper stopped
 ``p_started_in_run``         the run has started only while the core requests it
 ``p_running_after_idle``     the helper starts running only with an idle result handshake
@@ -337,9 +341,13 @@ Property                     Meaning
 
 ``p_lost_after_silence`` is not checked in the first cycle after a reset or a disable of the beat,
 because both raise the lost flag.
-``p_fields_held`` and ``p_fields_copied`` are not checked in the two helper cycles after a core reset
-edge, because the core reset moves the fields while the helper can still start a run that the core
-requested before the reset.
-``p_run_count`` is not checked in a run that the helper starts within two helper cycles of a core
-reset edge, because the reset can set G back between the last load of the tag count and the copy
-that starts the run. Such a run stops a few helper cycles later and delivers no result.
+
+The field checks judge a run when one unbroken run request is up at its start edge and at the helper
+edge before it. The checker numbers the core's requests, keeps the fields of each, and reads the
+request on the helper clock without a synchronizer, as the copy reads the fields. In a judged run
+the copy must hold the fields of its request from the start, the copy before the start must equal
+it, and the tag count must trail by that request's G. Every run that the core takes results from is
+judged. A run that the helper starts from a request already withdrawn by a disable or a core reset
+is not judged, because its copy can catch a field write or the core reset. Such a run stops a few
+helper cycles later and delivers no result. In every running cycle after the first, judged or not,
+the copy must hold.
