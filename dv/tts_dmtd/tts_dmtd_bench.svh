@@ -201,6 +201,7 @@ class DmtdBench;
       "handshake": test_handshake();
       "quick_reenable": test_quick_reenable();
       "reset_flags": test_reset_flags();
+      "fields_after_disable": test_fields_after_disable();
       default: error($sformatf("no test named %s", test));
     endcase
     finish(test);

@@ -4,8 +4,12 @@
 class DmtdRegs;
   local virtual tts_dmtd_if vif;
 
+  // Time of the core edge that ends the latest access cycle, where a write takes effect
+  real completed_at;
+
   function new(virtual tts_dmtd_if vif);
     this.vif = vif;
+    completed_at = 0.0;
   endfunction
 
   task access (bit is_write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
@@ -20,6 +24,7 @@ class DmtdRegs;
     rdata   = vif.reg_rsp.rdata;
     refused = vif.reg_rsp.refused;
     @(posedge vif.clk);
+    completed_at = $realtime;
     #0.1;
     vif.reg_req = '0;
   endtask

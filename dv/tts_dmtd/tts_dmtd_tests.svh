@@ -953,3 +953,282 @@ task test_reset_flags();
          ));
   end
 endtask
+
+localparam int FIELD_ROUNDS = 40;
+localparam int FIELD_SETS = 4;
+localparam int OLD_GLITCH = 3;
+
+function real fraction(real x);
+  return x - $floor(x);
+endfunction
+
+// Helper cycles since the latest helper rise, at a time
+function real helper_phase_at(real at);
+  return fraction(helper_clock.phase_at(at));
+endfunction
+
+// Helper cycles from the first high sample of the reference beat's latest rise to a time, or -1
+function real beat_latency(real at);
+  real helper_phase;
+  real rise;
+  helper_phase = helper_clock.phase_at(at);
+  rise = $floor(helper_phase);
+  repeat (2 * int'(n_helper)) begin
+    real sample;
+    real previous;
+    sample   = fraction(ref_clock.phase_at(at - helper_cycles(helper_phase - rise)));
+    previous = fraction(ref_clock.phase_at(at - helper_cycles(helper_phase - rise + 1.0)));
+    if (sample < 0.5 && previous >= 0.5) return helper_phase - rise;
+    rise -= 1.0;
+  end
+  return -1.0;
+endfunction
+
+// Wait for the core edge from which the next write's access cycle ends with the helper at a
+// phase. The phase steps back by 1/(N + 1) of a helper cycle every core cycle.
+task align_helper(real target);
+  real period;
+  period = local_clock.get_period();
+  for (int cycle = 0; cycle <= 2 * (int'(n_helper) + 1); cycle++) begin
+    real rise_time;
+    @(posedge vif.clk);
+    rise_time = $realtime;
+    if (DmtdModel::magnitude(
+            DmtdModel::wrap_cycles(helper_phase_at(rise_time + 2.0 * period) - target)
+        ) < 1.0 / (n_helper + 1.0)) begin
+      #0.1;
+      return;
+    end
+  end
+  error($sformatf("no core edge with the helper at %0.3f of its cycle", target));
+endtask
+
+// One round of back-to-back DMTD_CTRL writes ending with new fields while disabled, and
+// optionally a run on the new fields
+task field_round(int order, int round, real target, bit run_new, real baseline, ref real phases[$]);
+  int new_m[FIELD_SETS] = '{8, 2, 3, 1};
+  int new_glitch[FIELD_SETS] = '{6, 5, 8, 6};
+  logic [31:0] words[$];
+  int idle[$];
+  int cycles[$];
+  real taken[$];
+  int m;
+  int glitch;
+  int at_start;
+  int at_disable;
+  real period;
+  real phase;
+  string what;
+  string outcome;
+  m = new_m[round%FIELD_SETS];
+  glitch = new_glitch[round%FIELD_SETS];
+  period = local_clock.get_period();
+  what = $sformatf("order %0d round %0d", order, round);
+
+  // Write the old fields and stay stopped
+  write_expect(ADDR_CTRL, ctrl_word(1'b0, 10, 0, OLD_GLITCH), 1'b0, {what, ": old fields"});
+  #(helper_cycles(400));
+
+  // List the writes, the idle cycles before each and the completion cycles
+  if (order == 1) begin
+    words = '{
+        ctrl_word(1'b1, 10, 0, OLD_GLITCH),
+        ctrl_word(1'b0, 10, 0, OLD_GLITCH),
+        ctrl_word(1'b0, 10, m, glitch)
+    };
+    idle = '{0, 0, 0};
+    cycles = '{0, 2, 4};
+  end else begin
+    words = '{
+        ctrl_word(1'b1, 10, 0, OLD_GLITCH),
+        ctrl_word(1'b0, 10, 0, OLD_GLITCH),
+        ctrl_word(1'b1, 10, 0, OLD_GLITCH),
+        ctrl_word(1'b0, 10, 0, OLD_GLITCH),
+        ctrl_word(1'b0, 10, m, glitch)
+    };
+    idle = '{0, 10, 0, 2, 0};
+    cycles = '{0, 12, 14, 18, 20};
+  end
+
+  // Drive the writes from the aligned edge
+  align_helper(target);
+  note("fields_after_disable", $sformatf(
+       "%s: writing with the helper at %0.3f of its cycle", what, target));
+  at_start = monitor.records.size();
+  foreach (words[w]) begin
+    repeat (idle[w]) @(posedge vif.clk);
+    write_expect(ADDR_CTRL, words[w], 1'b0, $sformatf("%s: write %0d", what, w));
+    taken.push_back(regs.completed_at);
+  end
+
+  // Check the completion cycles and the phase reached
+  foreach (taken[w]) begin
+    if (DmtdModel::magnitude(taken[w] - taken[0] - real'(cycles[w]) * period) > 0.01)
+      error($sformatf(
+            "%s: write %0d completed %0.2f cycles after the enable, expected %0d",
+            what,
+            w,
+            (taken[w] - taken[0]) / period,
+            cycles[w]
+            ));
+  end
+  phase = helper_phase_at(taken[0]);
+  if (DmtdModel::magnitude(DmtdModel::wrap_cycles(phase - target)) >= 1.0 / (n_helper + 1.0))
+    error($sformatf("%s: helper at %0.4f of its cycle, aimed at %0.4f", what, phase, target));
+  phases.push_back(phase);
+
+  // Check that nothing crossed and read the registers
+  #(helper_cycles(300));
+  if (monitor.records.size() != at_start)
+    error($sformatf("%s: %0d results while disabled", what, monitor.records.size() - at_start));
+  if (vif.enabled) error($sformatf("%s: o_enabled high", what));
+  read_expect(ADDR_CTRL, ctrl_word(1'b0, 10, m, glitch), {what, ": DMTD_CTRL"});
+  read_expect(ADDR_STATUS, {16'd0, monitor.records[$].result.seq, 8'h03}, {what, ": DMTD_STATUS"});
+  outcome = "writes in c";
+  foreach (cycles[w]) if (w > 0) outcome = $sformatf("%s, c + %0d", outcome, cycles[w]);
+  outcome = {outcome, " accepted, nothing crossed"};
+
+  // Run on the new fields. GLITCH shows only in the latency from the reference beat, which moves
+  // by the change of G because an edge is declared on the G-th high sample.
+  if (run_new) begin
+    int  first;
+    int  count;
+    real worst_latency;
+    first = monitor.records.size();
+    write_expect(ADDR_CTRL, ctrl_word(1'b1, 10, m, glitch), 1'b0, {what, ": enable on new fields"});
+    count = m == 8 ? 260 : 2 * (1 << m) + 3;
+    wait_results(count, real'(count) + 4.0);
+    check_run({what, ": run on new fields"}, first, m);
+    worst_latency = 0.0;
+    for (int r = first; r < monitor.records.size(); r++) begin
+      tts_dmtd_result_t result;
+      real error_cycles;
+      real moved;
+      result = monitor.records[r].result;
+      error_cycles = phase_error(monitor.records[r]) / resolution();
+      if (DmtdModel::magnitude(error_cycles) >= 1.0)
+        error($sformatf(
+              "%s: result %0d of the new run has phase error %0.2f helper cycles",
+              what,
+              r - first,
+              error_cycles
+              ));
+      moved = beat_latency(monitor.records[r].time_ns) - baseline;
+      if (DmtdModel::magnitude(moved - real'(glitch - OLD_GLITCH)) > 1.2)
+        error($sformatf(
+              "%s: result %0d arrived %0.2f helper cycles from the GLITCH = %0d latency, expected %0d",
+              what,
+              r - first,
+              moved,
+              OLD_GLITCH,
+              glitch - OLD_GLITCH
+              ));
+      if (DmtdModel::magnitude(moved) > DmtdModel::magnitude(worst_latency)) worst_latency = moved;
+      if (r > first && (result.ref_period < 1023 || result.ref_period > 1025 ||
+                        result.local_period < 1023 || result.local_period > 1025))
+        error($sformatf(
+              "%s: result %0d periods %0d and %0d",
+              what,
+              r - first,
+              result.ref_period,
+              result.local_period
+              ));
+      if (result.mismatch || result.local_range)
+        error($sformatf("%s: result %0d has a flag", what, r - first));
+    end
+
+    // Disable and check that nothing crosses
+    write_expect(ADDR_CTRL, ctrl_word(1'b0, 10, m, glitch), 1'b0, {what, ": disable"});
+    at_disable = monitor.records.size();
+    #(helper_cycles(300));
+    if (monitor.records.size() != at_disable)
+      error($sformatf("%s: %0d results after the disable", what, monitor.records.size() - at_disable
+            ));
+    outcome = $sformatf(
+        "%s, then a run of %0d results on M = %0d, GLITCH = %0d, latency moved %0.2f helper cycles",
+        outcome,
+        at_disable - first,
+        m,
+        glitch,
+        worst_latency
+    );
+  end
+  note("fields_after_disable", $sformatf(
+       "%s: helper at %0.3f of its cycle at the enable's core edge, %s", what, phase, outcome));
+endtask
+
+// New fields written right after a disable, at helper phases over a whole helper cycle
+task test_fields_after_disable();
+  int  first;
+  real baseline;
+  real lowest;
+  real highest;
+  start(10, 0.23, 0.0);
+
+  // Measure the latency of a run on the old fields
+  first = monitor.records.size();
+  configure(10, 0, OLD_GLITCH);
+  wait_results(8, 12.0);
+  check_run("run on the old fields", first, 0);
+  lowest   = 1.0e9;
+  highest  = -1.0e9;
+  baseline = 0.0;
+  for (int r = first; r < monitor.records.size(); r++) begin
+    real latency;
+    latency = beat_latency(monitor.records[r].time_ns);
+    baseline += latency;
+    if (latency < lowest) lowest = latency;
+    if (latency > highest) highest = latency;
+  end
+  baseline /= real'(monitor.records.size() - first);
+  if (lowest < 0.0 || highest - lowest > 1.2)
+    error($sformatf("latency on the old fields from %0.2f to %0.2f helper cycles", lowest, highest
+          ));
+  note("fields_after_disable", $sformatf(
+       "run on GLITCH = %0d: %0d results, %0.2f to %0.2f helper cycles from the reference beat",
+       OLD_GLITCH,
+       monitor.records.size() - first,
+       lowest,
+       highest
+       ));
+  disable_unit();
+
+  // Run both orders over a whole helper cycle
+  for (int order = 1; order <= 2; order++) begin
+    real phases[$];
+    real largest_gap;
+    for (int round = 0; round < FIELD_ROUNDS; round++) begin
+      real target;
+      target = (real'(round) + (order == 1 ? 0.5 : 0.25)) / real'(FIELD_ROUNDS);
+      field_round(order, round, target, round % 5 == 0, baseline, phases);
+    end
+
+    // Check the spread of the phases
+    phases.sort();
+    largest_gap = phases[0] + 1.0 - phases[$];
+    for (int i = 1; i < phases.size(); i++) begin
+      if (phases[i] - phases[i-1] > largest_gap) largest_gap = phases[i] - phases[i-1];
+    end
+    if (phases.size() < 32 || largest_gap > 2.0 / real'(FIELD_ROUNDS))
+      error($sformatf(
+            "order %0d: %0d phases with a gap of %0.3f helper cycles",
+            order,
+            phases.size(),
+            largest_gap
+            ));
+    note("fields_after_disable", $sformatf(
+         "order %0d: %0d phases from %0.3f to %0.3f of a helper cycle, largest gap %0.3f",
+         order,
+         phases.size(),
+         phases[0],
+         phases[$],
+         largest_gap
+         ));
+  end
+
+  // Check that no disable or start counted as a loss
+  read_expect(ADDR_LOST_COUNT, 0, "after every round");
+  if (monitor.lost_events != 0 || monitor.mismatch_events != 0)
+    error($sformatf("%0d lost and %0d mismatch events", monitor.lost_events, monitor.mismatch_events
+          ));
+endtask

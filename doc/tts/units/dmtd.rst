@@ -257,32 +257,37 @@ The model is written from the interface specification. It predicts each phase wi
 cycle of the true phase at the result's arrival, and the change per beat, the running phase, the
 window averages, the flags and the numbering bit for bit from the received phases.
 
-==================== ======================================================================================
-Test                 Checks
-==================== ======================================================================================
-``phase_sweep``      64 phases over a whole cycle at N = 2^10, through the wrap, and the running phase
-                     advancing by the whole sweep
-``averaging``        M of 1, 4, 32 and 256 with a drifting phase that crosses the wrap
-``periods``          both periods at 0 and ±100 ppm local offset
-``lost_ref``         the reference stopped and restarted: flag timing, status, count, interrupt, new run
-``lost_local``       the same for the local clock, which also stops the core
-``mismatch``         no mismatch at ±10 ppm at N = 2^14, and helpers at N = 1152, 1056 and 1100 for
-                     N = 1024 (flagged, cleared, flagged)
-``local_range``      the local range flag at +400, −300 and −350 ppm
-``k_range``          phase and period at k of 10, 12 and 16
-``glitch``           10 ps RMS jitter on every clock: G of 1 makes extra edges, G of 8 keeps every result
-``reset_helper``     helper resets timed after the crossing's request and inside the stages, one loss
-                     counted for each
-``reset_core``       core resets timed after the crossing's request, first access after the reset
-``reset_core_start`` core resets 0 to 7 cycles after an enable, while the helper starts its run: first
-                     access, no result while disabled, a new run after the next enable
-``registers``        reset values, field refusals, read-only and unmapped addresses, holding register
-``handshake``        the proof harness below with random clocks and resets, and a scoreboard of every item
-``quick_reenable``   a disable and an immediate enable, 0 to 11 cycles after a reference edge: no result
-                     of the old run after the enable, a new run, no loss counted
-``reset_flags``      a helper at f/1.1 flags both ranges, then a core reset of 1 or 2 cycles or a disable:
-                     status 0x3 from the first access, no mismatch level or event
-==================== ======================================================================================
+======================== ======================================================================================
+Test                     Checks
+======================== ======================================================================================
+``phase_sweep``          64 phases over a whole cycle at N = 2^10, through the wrap, and the running phase
+                         advancing by the whole sweep
+``averaging``            M of 1, 4, 32 and 256 with a drifting phase that crosses the wrap
+``periods``              both periods at 0 and ±100 ppm local offset
+``lost_ref``             the reference stopped and restarted: flag timing, status, count, interrupt, new run
+``lost_local``           the same for the local clock, which also stops the core
+``mismatch``             no mismatch at ±10 ppm at N = 2^14, and helpers at N = 1152, 1056 and 1100 for
+                         N = 1024 (flagged, cleared, flagged)
+``local_range``          the local range flag at +400, −300 and −350 ppm
+``k_range``              phase and period at k of 10, 12 and 16
+``glitch``               10 ps RMS jitter on every clock: G of 1 makes extra edges, G of 8 keeps every result
+``reset_helper``         helper resets timed after the crossing's request and inside the stages, one loss
+                         counted for each
+``reset_core``           core resets timed after the crossing's request, first access after the reset
+``reset_core_start``     core resets 0 to 7 cycles after an enable, while the helper starts its run: first
+                         access, no result while disabled, a new run after the next enable
+``registers``            reset values, field refusals, read-only and unmapped addresses, holding register
+``handshake``            the proof harness below with random clocks and resets, and a scoreboard of every item
+``quick_reenable``       a disable and an immediate enable, 0 to 11 cycles after a reference edge: no result
+                         of the old run after the enable, a new run, no loss counted
+``reset_flags``          a helper at f/1.1 flags both ranges, then a core reset of 1 or 2 cycles or a disable:
+                         status 0x3 from the first access, no mismatch level or event
+``fields_after_disable`` new fields written two cycles after a disable that follows an enable by two cycles,
+                         and two cycles after a disable, an enable and a disable 12, 14 and 18 cycles after an
+                         enable, each at 40 helper phases: every write accepted, ``DMTD_CTRL`` and status, no
+                         result while disabled, and in every fifth round a new run on the new fields, with its
+                         window and a latency moved by the change of ``GLITCH``
+======================== ======================================================================================
 
 Measured by ``make test-tts_dmtd``, the worst phase error of the sweep is 5.56 ps at N = 2^10, where
 one helper cycle is 7.81 ps, and the error at N = 2^16 is 0.024 ps against a resolution of 0.122 ps.
