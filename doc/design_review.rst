@@ -350,10 +350,11 @@ fixed at its cause unless the last column says it is open.
        reset, although the design accepted the strobe as sample 0.
      - low
      - Both properties count cycles since the reset and check only values from after it. The same
-       was done in the FFT output hold check and in the DDMTD's lost-flag and field-copy checks,
-       which a core reset or a disable could also trip.
-     - ``top.reset_strobe`` for the front end. The FFT and DDMTD checks were tried only in benches
-       that are not kept, and no kept test resets them in that window.
+       was done in the FFT output hold check and in the DDMTD's lost-flag check, which a core reset
+       or a disable could also trip. The DDMTD's field checks judge each run by its request instead,
+       as a later row says.
+     - ``top.reset_strobe`` for the front end. The FFT and DDMTD lost-flag checks were tried only in
+       benches that are not kept, and no kept test resets them in that window.
    * - A loop status read whose setup phase fell in the last cycle of a reset of 1 to 6 cycles fired
        ``p_status_requested`` in the first cycle after the reset. The check compared the access phase
        with a flop holding the request of the cycle before, and the reset had gated that request
@@ -363,10 +364,23 @@ fixed at its cause unless the last column says it is open.
        of both tops was then read for a look-back that can reach a reset of its own domain, whether
        through ``$past`` and its kin or through a flop that samples a value for a later compare. One
        more was found. The DDMTD's ``p_run_count`` compared a run started just after a core reset
-       with the glitch threshold that the reset had set back, and it now checks only runs whose
-       start was clear of a core reset. Five look-backs that reach across a reset and hold there
-       are listed in the known issues.
+       with the glitch threshold that the reset had set back. It is mended with the field checks in
+       the next row. Five look-backs that reach across a reset and hold there are listed in the
+       known issues.
      - ``top.reset_read``, ``tts_dmtd.reset_core_start``
+   * - New DDMTD fields written two cycles after a disable that came two cycles after an enable fired
+       ``p_fields_copied`` at every helper phase, and new fields written two cycles after a disable
+       that ended a one-cycle held request fired ``p_fields_held``. The helper still saw the
+       withdrawn request through its synchronizer, started a short run and copied the fields as the
+       legal write changed them. The core took no result from that run. ``p_run_count`` takes G from
+       the same copy and had the same hole. Only the core reset form had been masked.
+     - low
+     - The three checks judge a run only when one unbroken request is up at its start edge and at the
+       helper edge before it. The copy of a judged run is compared with the fields kept at the rise
+       of its request, and the tag count is checked in judged runs. Every run that the core takes
+       results from is judged. The core reset mask is removed, because a core reset withdraws the
+       request too. Only checker code changed.
+     - ``tts_dmtd.fields_after_disable``, ``tts_dmtd.reset_core_start``
    * - The handover unit's round-robin pick indexed the acquire-mode mailboxes with a signed 4-bit
        value, so in a four-state simulator channels 8 to 15 read as x and were never picked, and a
        netlist simulation from X carried the unknown to ``o_irq``.

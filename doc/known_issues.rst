@@ -195,9 +195,8 @@ Weaknesses and untested paths
        about 0.05% per seed of no loss by the check, and ``top.lock_lost_defaults`` has about a 0.5%
        chance per seed that neither flag falls within its window. Both were run on the default seed.
    * - Assertions after a reset in the FFT and DDMTD
-     - ``a_outputs_held`` of ``mrl_fft`` and ``p_lost_after_silence``, ``p_fields_held`` and
-       ``p_fields_copied`` of the DDMTD skip the cycles whose look-back reaches before a reset. No
-       kept test resets these units inside that window.
+     - ``a_outputs_held`` of ``mrl_fft`` and ``p_lost_after_silence`` of the DDMTD skip the cycles
+       whose look-back reaches before a reset. No kept test resets these units inside that window.
    * - Look-backs kept across a reset
      - Five properties read a value from the last reset cycle in the first cycle after it and hold
        there, so they were left as they are. ``p_setup_first`` of ``mrl_tts_csr`` (an assumption)
@@ -391,13 +390,15 @@ Weaknesses and untested paths
      - With 10 ps RMS jitter the beat transitions chatter over about ±60 helper cycles at N = 2^14,
        so ``GLITCH`` must exceed that. A threshold that is too small gives extra edges, and results
        that come faster than the handshake are replaced, which shows as a gap in their numbers.
-   * - DDMTD field change right after a disable
-     - An enable, a disable and a field change within about four core cycles can let the helper copy
-       the fields in the edge they change. That run is never started by the core, so no result or
-       flag from it is used, but the ``p_fields_copied`` assertion could fire. A disable followed one
-       core cycle later by a field write, while the helper starts a run in that cycle, can likewise
-       fire ``p_fields_held`` or ``p_run_count`` within a phase window of about T/N. Found by
-       reasoning, not tested.
+   * - DDMTD run taken as started on a withdrawn run
+     - An enable, a disable two cycles later and an enable two cycles after that can let the core
+       raise its new request before the running level of the withdrawn first run reaches it. The core
+       then counts that run as started. In a phase window of about 1/N the withdrawn run still runs for
+       one helper cycle after the core takes flags, then stops for at least one helper cycle and
+       starts again under the new request with cleared beats. For those cycles the core shows the
+       flags of a run start (lost 1, mismatch and range 0), which it shows at any start, and no result
+       can be formed in them. Found in a scratch bench that is not kept; no kept test checks the flags
+       in those cycles.
    * - Receive stamps with a slow local clock
      - When the local clock is slower than the reference, the local beat edge that dates the phase
        can be uncertain by one beat, and the middle value used costs up to 250 ps within the

@@ -109,7 +109,7 @@ module mrl_tts_dmtd
   // to notice is then held until it does, so every run is a new one on both sides.
   assign run_nxt   = ctrl_enable && (run_r || !running_sync);
 
-  // Take results and flags once the helper runs the run that was asked for
+  // Take results and flags once the helper is seen running under the request
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       run_r     <= 1'b0;

@@ -236,6 +236,7 @@ shipped sources. A target is the requirements' or the plan's figure, as named.
 | Registers and interrupts | as specified | reset values, read-back, refusals, wide reads, FIFO, all 14 interrupt sources (`tts.reg_*`, `tts.fifo`, `tts.interrupts`) | `make test-tts` |
 | Each reset alone in mid-traffic | as specified, first access after it served | core, helper and reference resets (`tts.reset_core`, `tts.reset_helper`, `tts.reset_ref`) | `make test-tts` |
 | Core reset as a DDMTD run starts | first access served, no result while disabled, no assertion fired | core resets 0 to 7 cycles after an enable while the helper starts its run, then a new run after the next enable (`tts_dmtd.reset_core_start`) | `make test-tts_dmtd` |
+| New DDMTD fields written right after a disable | every write accepted, no result of a withdrawn run, no assertion fired | new fields two cycles after a disable that follows an enable by two cycles, and after a disable, an enable and a disable 12, 14 and 18 cycles after an enable, each at 40 helper phases over a whole helper cycle; a new run on the new fields checked against the model in every fifth round (`tts_dmtd.fields_after_disable`) | `make test-tts_dmtd` |
 | Servo against a floating-point filter | within the bound derived from the loop | worst 0.90 against 5.91 (2^-16 cycle), same settling (`tts_servo.response_dmtd`); every output bit-exact to the fixed-point model (`tts_servo.exact_*`) | `make test-tts_servo` |
 | Proofs | pass | handshake across either reset (PDR), timestamp FIFO (k-induction), time-of-day step and its carry-save sums (k-induction) | `make formal` |
 | Planted faults | every one killed | 10 of 10 rows of the core killed | `make mutants` |
