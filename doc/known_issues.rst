@@ -390,15 +390,24 @@ Weaknesses and untested paths
      - With 10 ps RMS jitter the beat transitions chatter over about ±60 helper cycles at N = 2^14,
        so ``GLITCH`` must exceed that. A threshold that is too small gives extra edges, and results
        that come faster than the handshake are replaced, which shows as a gap in their numbers.
-   * - DDMTD run taken as started on a withdrawn run
+   * - DDMTD loss counted at the start of a run
      - An enable, a disable two cycles later and an enable two cycles after that can let the core
        raise its new request before the running level of the withdrawn first run reaches it. The core
-       then counts that run as started. In a phase window of about 1/N the withdrawn run still runs for
-       one helper cycle after the core takes flags, then stops for at least one helper cycle and
-       starts again under the new request with cleared beats. For those cycles the core shows the
-       flags of a run start (lost 1, mismatch and range 0), which it shows at any start, and no result
-       can be formed in them. Found in a scratch bench that is not kept; no kept test checks the flags
-       in those cycles.
+       then takes that level as the start of the new run. The withdrawn run lasts at most three
+       helper cycles, the helper stops for at least one and starts the new run with cleared beats,
+       and no result is taken from the withdrawn run, because a result needs at least eight helper
+       cycles. With ``GLITCH`` of 1, both beats can rise inside the withdrawn run. Both lost flags
+       then clear for a helper cycle and rise again, so the core adds one to ``DMTD_LOST_COUNT`` and
+       raises ``REF_LOST``, which the specification forbids at the start of a run. A scratch random
+       bench of the unit, not kept, counted such a loss in 23 of 1,000 seeds (every one with
+       ``GLITCH`` of 1), and 22 times in 200 seeds aimed at this order. No kept test covers it. Not
+       mended. A mend could have the core wait, after it withdraws a request, for longer than the
+       round trip through both synchronizers before it trusts a stopped helper.
+   * - DDMTD result delivered in the cycle after a disable
+     - A result that the crossing captures in the strobe cycle of a disable write reaches the core
+       in the next cycle, with ``ENABLE`` already 0. The scratch random bench saw 6,430 such results.
+       The specification says that a result in flight when ``ENABLE`` falls is dropped whole, and does
+       not say whether a result captured in that cycle counts as in flight.
    * - Receive stamps with a slow local clock
      - When the local clock is slower than the reference, the local beat edge that dates the phase
        can be uncertain by one beat, and the middle value used costs up to 250 ps within the

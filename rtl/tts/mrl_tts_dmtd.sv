@@ -106,7 +106,7 @@ module mrl_tts_dmtd
   assign o_k       = ctrl_k;
 
   // Start a run only after the helper was seen stopped. A disable that is too short for the helper
-  // to notice is then held until it does, so every run is a new one on both sides.
+  // to notice is then held until it does, so the helper starts every run afresh.
   assign run_nxt   = ctrl_enable && (run_r || !running_sync);
 
   // Take results and flags once the helper is seen running under the request

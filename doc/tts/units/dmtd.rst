@@ -74,6 +74,13 @@ so it is never counted, and the mismatch and range flags have been cleared by th
 again. The cost is a start that is a few cycles slower, and the DDMTD cannot start again while the
 helper clock is stopped.
 
+The hold works only once the core has seen the helper run. When the enable, the disable and the
+second enable are each two cycles apart, the core can raise the second request before the running
+level of the withdrawn run reaches it, and then takes that level as the start of the new run. The
+helper still stops for at least one helper cycle and starts the new run afresh, and the withdrawn
+run is too short to form a result. With ``GLITCH`` of 1, both beats can rise inside the withdrawn
+run, so the lost flag falls for a cycle and rises again, and the core counts a loss.
+
 Beats
 -----
 
