@@ -158,17 +158,18 @@ Missed or unmeasured targets
        and left −6.38 ns of setup slack (total −4,488 ns), worse than the looser floorplan, so the
        setting was not kept. Registering the outputs of each unit that feed another unit through
        logic was not done, and the run was stopped after global placement.
-   * - CI time over the half-hour aim
+   * - CI time against the half-hour aim
      - The requirements aim at half an hour for CI once every unit runs at the top level. ``taskset
-       -c 0,1 bash .ci/run`` on this release's RTL, benches and proofs took 2,200 s (37 minutes) on
-       2 cores of an 8-core machine whose other cores were nearly idle, so the aim is missed by
-       7 minutes. It is within the 45 minutes that CI must fit on a 2-core machine: lint 20 s, elab
-       13 s, test 1,365 s, formal 248 s and mutants 547 s. The same command on the previous release took 3,608 s while two
-       layouts and another test run loaded the other cores (load average about 8), so the margin
-       depends on the machine's load. ``make test`` is CPU-bound, most of it in the acquisition
-       bench's one simulation and the top-level data-bit and loss-of-lock tests, which simulate tens
-       of milliseconds of signal. A dedicated 2-core machine was not tried. Coverage is not part of
-       CI and is run by hand.
+       -c 0,1 bash .ci/run`` on this release's RTL, benches and proofs took 1,574 s (26 minutes) on
+       2 cores of an 8-core machine whose other cores ran two simulations, within the aim by 226 s:
+       lint 11 s, elab 7 s, test 997 s, formal 161 s and mutants 395 s. The same command missed the
+       aim on the two releases before, which had nearly the same benches: 2,200 s (37 minutes) with
+       the other cores nearly idle, and 3,608 s while two layouts and another test run loaded them
+       (load average about 8). The aim is therefore met only on a lightly loaded machine, with little
+       margin, and every run so far was within the 45 minutes that CI must fit on a 2-core machine.
+       ``make test`` is CPU-bound, most of it in the acquisition bench's one simulation and the
+       top-level data-bit and loss-of-lock tests, which simulate tens of milliseconds of signal. A
+       dedicated 2-core machine was not tried. Coverage is not part of CI and is run by hand.
 
 Weaknesses and untested paths
 -----------------------------

@@ -1533,18 +1533,18 @@ Run time
 --------
 
 A ``taskset -c 0,1 bash .ci/run`` of this release's RTL, benches and proofs, on a clean clone
-with 2 cores of an 8-core machine whose other cores were nearly idle, gave these times. The
+with 2 cores of an 8-core machine whose other cores ran two simulations, gave these times. The
 compiler cache had 1,599 hits and 594 misses.
 
 ================ ======== ===============================================================
 Step             Time (s) Result
 ================ ======== ===============================================================
-``make lint``          20 clean
-``make elab``          13 clean
-``make test``       1,365 212 passed, 0 failed, 4 failing tests listed in the known issues
-``make formal``       248 29 passed
-``make mutants``      547 36 killed, 3 proven equivalent, 1 waived (row 17)
-Total               2,200 exit 0
+``make lint``          11 clean
+``make elab``           7 clean
+``make test``         997 213 passed, 0 failed, 4 failing tests listed in the known issues
+``make formal``       161 29 passed
+``make mutants``      395 36 killed, 3 proven equivalent, 1 waived (row 17)
+Total               1,574 exit 0
 ================ ======== ===============================================================
 
 Gate-level check

@@ -126,9 +126,9 @@ figure. The known issues list every missed target and open weakness. The figures
 | End to end, 5 satellites, 60 ms of signal | detection, handover, tracking, bit sync, data bits | all found, handover errors within 5.4 Hz, data bits scored (`e2e.cold_start`) | `make test` |
 | Line and branch coverage of the RTL | 90% | lines 98.14%, branches 95.92% with 3 listed exclusions (93.61% and 91.02% without), 22 of 22 cover points hit | `make coverage` |
 | Formal proofs | pass | 29 SymbiYosys jobs pass on this release's sources in the 2-core CI run below: the baseband's proofs with the PPS commit split into decision, stage and schedule lemmas and the in-pulse test against a held pulse only, the core's handshake, timestamp FIFO and time-of-day step and sums, and the equivalence miters of mutants 7, 13 and 19 | `make formal` |
-| Test suite | all pass | 212 passed, 0 failed, with 4 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`, `tts.helper_mismatch`, `tts.dmtd_sweep`), in the 2-core CI run below | `make test` |
+| Test suite | all pass | 213 passed, 0 failed, with 4 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`, `tts.helper_mismatch`, `tts.dmtd_sweep`), in the 2-core CI run below | `make test` |
 | Planted faults (30 mutants) | every one killed, at most two waived | 26 killed, 3 proven equivalent by `make formal` (rows 7, 13 and 19, row 19 at a reduced FFT size, listed; rows 7 and 13 judged by their proofs alone), 1 waived as equivalent (row 17) | `make mutants` |
-| CI on 2 cores | half an hour (the requirements' aim); 45 minutes is the CI machine's bound | 2,200 s (37 minutes), over the half-hour aim (listed) and within the 45-minute bound, exit 0: lint 20 s, elab 13 s, test 1,365 s, formal 248 s, mutants 547 s, with the other cores of the machine nearly idle; 3,608 s on the previous release with other jobs on the other cores | `taskset -c 0,1 bash .ci/run` |
+| CI on 2 cores | half an hour (the requirements' aim); 45 minutes is the CI machine's bound | 1,574 s (26 minutes), exit 0, within the aim by 226 s: lint 11 s, elab 7 s, test 997 s, formal 161 s, mutants 395 s, with two simulations on the machine's other cores; the two releases before took 2,200 s and 3,608 s, over the aim (listed) | `taskset -c 0,1 bash .ci/run` |
 | Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 460,243 cells, 57,390 flops, 31 SRAM macros, 11.36 mm²; setup met after pre-placement buffering, worst 1.396 ns at `o_pslverr`, no endpoint under the 1.222 ns margin | `make synth` |
 | Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on this release's `make synth` netlist, with the PPS edge in the predicted cycle, 1,266 cycles, 819 s with the compile | `make gate-sim` |
 | Layout, unit by unit and whole | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup met, hold −0.122 ns at the slow corner (listed); `mrl_loop` through global route with setup and hold met at both corners (0.035 ns slow setup); `mrl_fft` through clock tree synthesis with both met; on this release's sources `mrl_time` and `mrl_ffe` through global route with hold met and setup missed at the slow corner by 0.142 ns (commit judge) and 0.291 ns (input-to-output paths), both listed, detailed routing unfinished; the whole design placed, −5.737 ns setup at the slow corner after placement (listed); other units not laid out | `make pnr` |
@@ -136,8 +136,9 @@ figure. The known issues list every missed target and open weakness. The figures
 The test, formal, mutant and CI rows come from one run of `taskset -c 0,1 bash .ci/run` on this
 release's RTL, benches and proofs on 21 December 2026, before the document commits. This release
 changed only checker code that synthesis does not read, and the sources that synthesis reads
-(`slang -E` with `SYNTHESIS` defined) are the same as the previous release's. The synthesis figures
-come from `make synth` and `make synth-tts` on this release's RTL, and the gate-level figure from
+(`slang -E` with `SYNTHESIS` defined) are the same as the previous release's. The `mrl_tts`
+synthesis figures come from `make synth-tts` on this release's RTL, the `mrl_top` figures from
+`make synth` on the previous release's RTL, and the gate-level figure from
 `make gate-sim` on the previous release's netlist, whose cell and flop counts `make synth`
 reproduced. The layouts of `mrl_time` and `mrl_ffe` were run on the previous release's sources,
 which synthesis reads unchanged, and reached global route. The other layout figures come from `make pnr` runs of earlier releases (see the
