@@ -80,10 +80,15 @@ synth-tts:
 # Synthesize the acquisition engine alone
 synth-acq:
 	@$(MAKE) --no-print-directory synth-unit UNIT=mrl_acq
-# Lay out one unit with the OpenROAD flow and print its report (UNIT=name)
+# Lay out every unit with the OpenROAD flow, or one of them (UNIT=name), and print the reports
+# The largest units come first so that the small ones fill the slots at the end.
+PNR_UNITS ?= mrl_acq mrl_tts mrl_corr mrl_loop mrl_ffe mrl_time mrl_csr mrl_fe
 pnr:
-	@test -n "$(UNIT)" || { echo "pnr: name a unit, for example make pnr UNIT=mrl_fe"; exit 1; }
-	@NUM_CORES=$(NUM_CORES) scripts/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT)
+	@if [ -n "$(UNIT)" ]; then \
+	  NUM_CORES=$(NUM_CORES) scripts/pnr.sh $(UNIT) $(BUILD)/pnr/$(UNIT); \
+	else \
+	  PNR_JOBS=$(PNR_JOBS) NUM_CORES=$(PNR_CORES) scripts/pnr_all.sh $(BUILD)/pnr $(PNR_UNITS); \
+	fi
 # Simulate the synthesized netlist from X in Icarus (GATE_NETLIST=rtl runs the bench on the RTL in Verilator)
 GATE_NETLIST ?= $(BUILD)/synth/flow/results/ihp-sg13g2/mrl_top/base/1_2_yosys.v
 gate-sim:

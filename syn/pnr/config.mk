@@ -1,11 +1,20 @@
 # Murrelet-GNSS unit layout on IHP SG13G2
 
-# Reuse the synthesis settings, then retarget them to one unit
+# Reuse the synthesis settings of the unit's block, then retarget them to the unit
 MRL_PNR_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
-include $(MRL_PNR_DIR)/../config.mk
-
 UNIT ?= mrl_fe
+ifeq ($(UNIT),mrl_tts)
+MRL_TOP := mrl_tts
+include $(MRL_PNR_DIR)/../tts/config.mk
+else
+include $(MRL_PNR_DIR)/../config.mk
 include $(MRL_PNR_DIR)/../unit_files.mk
+endif
+
+# Lay out the correlator at the reduced size of its small testbench, 4 channels on 2 lanes
+ifeq ($(UNIT),mrl_corr)
+export VERILOG_TOP_PARAMS = NUM_CHANNELS_P 4 NUM_LANES_P 2
+endif
 
 # Core 20 um inside the die so the power ring fits
 export CORE_MARGIN = 20
