@@ -135,6 +135,10 @@ class TtsModel;
   bit check_outputs;
   bit use_probe;
   bit servo_step_now;
+
+  // A servo step that a test predicts from its stimulus, used in place of the probe
+  longint planned_step_cycle;
+  longint planned_step_offset;
   bit [31:0] pps_count_shown;
   bit [15:0] pps_skipped_shown;
   longint firmware_update_cycle;
@@ -147,6 +151,7 @@ class TtsModel;
     end
     check_outputs = 1;
     use_probe = 1;
+    planned_step_cycle = -1;
     cycle_index = 0;
     tod_checks = 0;
     pps_checks = 0;
@@ -219,6 +224,14 @@ class TtsModel;
 
   static function longint sign_extend(longint value, int width);
     return (value << (64 - width)) >>> (64 - width);
+  endfunction
+
+  // Whether the planned step is strobed in this cycle and passes the range test on the S held in it
+  function bit planned_step_made();
+    longint limit;
+    limit = second_length() << 16;
+    return !use_probe && cycle_index == planned_step_cycle && planned_step_offset < limit &&
+        planned_step_offset > -limit;
   endfunction
 
   // Refusal of a write held against the registers of this cycle
@@ -588,9 +601,9 @@ class TtsModel;
     set_pending = 0;
     step_pending = 0;
     servo_pending = 0;
-    if (use_probe && s.probe_bound && s.servo_step === 1'b1) begin
+    if (servo_step_now) begin
       servo_pending = 1;
-      servo_offset_pending = longint'(s.servo_step_offset);
+      servo_offset_pending = use_probe ? longint'(s.servo_step_offset) : planned_step_offset;
     end
   endfunction
 
@@ -607,7 +620,7 @@ class TtsModel;
       return;
     end
     state_in_reset = 0;
-    servo_step_now = use_probe && s.probe_bound && s.servo_step === 1'b1;
+    servo_step_now = use_probe ? s.probe_bound && s.servo_step === 1'b1 : planned_step_made();
 
 
     // A transmit mark is stamped with T of its cycle c and TX_DELAY as held in c + 1, and enters

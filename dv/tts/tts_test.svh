@@ -5,6 +5,14 @@ localparam int DEFAULT_GLITCH = 8;
 localparam real DCO_GAIN = 1.0e-10;
 localparam real RX_LIMIT_NS = 1.0;
 
+// Pins of one cycle with the model's time, addend and second length held in it
+typedef struct {
+  core_sample_t pins;
+  tod_t now;
+  longint unsigned addend;
+  longint second;
+} watch_t;
+
 class TtsTest extends TtsEnv;
   string figures[$];
   bit needs_probe;
@@ -12,11 +20,14 @@ class TtsTest extends TtsEnv;
   bit stop_receive;
   real probe_times[$];
   local_time_t probe_results[$];
+  bit watching;
+  watch_t watched[longint];
 
   function new(virtual tts_if pins, virtual mrl_apb_if apb_pins, longint unsigned seed);
     super.new(pins, apb_pins, seed);
     osc.gain = DCO_GAIN;
     needs_probe = 0;
+    watching = 0;
   endfunction
 
   function void figure(string text);
@@ -58,6 +69,10 @@ class TtsTest extends TtsEnv;
       "reset_core": test_reset_core();
       "reset_helper": test_reset_helper();
       "reset_ref": test_reset_ref();
+      "servo_step": test_servo_step();
+      "step_second_write": test_step_second_write();
+      "step_second_range": test_step_second_range();
+      "step_commit": test_step_commit();
       default: fail($sformatf("unknown test %s", name));
     endcase
     finish_test();
@@ -200,6 +215,8 @@ class TtsTest extends TtsEnv;
     rising = osc.edges - 1;
     if (rising >= 1 && probe_times.size() > 0)
       resolve_probes(osc.rise_of(rising - 1), osc.rise_of(rising));
+    if (watching && rising >= 1)
+      watched[rising-1] = '{sample(), model.now, longint'(model.addend), model.second_length()};
     super.core_edge();
   endfunction
 
@@ -223,4 +240,5 @@ class TtsTest extends TtsEnv;
   `include "tts_tests_time.svh"
   `include "tts_tests_dmtd.svh"
   `include "tts_tests_system.svh"
+  `include "tts_tests_step.svh"
 endclass
