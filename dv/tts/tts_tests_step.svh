@@ -81,6 +81,10 @@ task step_setup(int source);
   fw.set(SERVO_STEP_THRESHOLD, STEP_THRESHOLD_UNITS);
   fw.set(INT_ENABLE, 32'(1 << IRQ_SERVO_STEP));
   servo.stop();
+
+  // Let the model judge o_pps across every step, which never makes an edge
+  fw.set(PPS_WIDTH, 32'd20);
+  fw.set(PPS_CTRL, 32'h1);
 endtask
 
 // Stop and start the servo with the step armed, and clear the interrupt status
@@ -252,6 +256,7 @@ task firmware_filter(longint error_value, string when, bit whole_state = 1);
     check(vif.dco_word === servo.dco_word(), $sformatf(
           "%s: o_dco_word %0d, model %0d", when, $signed(vif.dco_word), $signed(servo.dco_word())));
   end
+  note($sformatf("%s: filter run, output %0d loaded in cycle %0d", when, servo.out, p));
 endtask
 
 // A pulse in the first half of the present cycle, whose error the servo takes as a step
@@ -291,13 +296,15 @@ task pulse_step(string when);
                        watched[p+1].second);
   check_step_made(p, next, stepped, when);
 
-  // The stamp that made the update
-  fw.pop(stamp, valid);
-  if (valid) board.score(stamp);
-  check(valid && stamp.source == 2'd2 && (longint'(stamp.ns) << 16) + longint'(stamp.frac) ==
-        stamp_value, $sformatf(
-        "%s: popped stamp valid %b source %0d %0d ns 0x%04h, expected a pulse stamp of %0d units",
-        when, valid, stamp.source, stamp.ns, stamp.frac, stamp_value));
+  // The stamp that made the update, when the FIFO takes pulses
+  if (model.regs[TS_CTRL][2]) begin
+    fw.pop(stamp, valid);
+    if (valid) board.score(stamp);
+    check(valid && stamp.source == 2'd2 && (longint'(stamp.ns) << 16) + longint'(stamp.frac) ==
+          stamp_value, $sformatf(
+          "%s: popped stamp valid %b source %0d %0d ns 0x%04h, expected a pulse stamp of %0d units",
+          when, valid, stamp.source, stamp.ns, stamp.frac, stamp_value));
+  end
   check_after_step(p, 1, -x, prior, when);
   fw.read_time(t);
   note($sformatf("%s: pulse stamped %0d units into the second, stepped to %s", when,
@@ -311,8 +318,10 @@ task test_servo_step();
   step_setup(2);
   set_time(48'd5000, 30'd600_000_000);
 
-  // Firmware steps forward over a second boundary and back over one
+  // An error at the threshold runs the filter, then firmware steps forward over a second boundary
+  // and back over one
   step_arm();
+  firmware_filter(longint'(STEP_THRESHOLD_UNITS), "firmware error at the step threshold");
   firmware_step((longint'(500_000_000) << 16) + 12345, "firmware step forward");
   firmware_filter(longint'(3_000_000) << 16, "firmware error after the step");
   fw.get(SERVO_STATE, value);
@@ -336,7 +345,14 @@ task test_servo_step();
   set_time(48'd8000, 30'd999_000_000, 16'hFEDC);
   step_arm();
   pulse_step("pulse step forward");
-  figure($sformatf("%0d steps checked in the cycles around their strobes", 4));
+
+  // A pulse that makes no FIFO entry reaches the servo in the same cycle
+  fw.set(TS_CTRL, 32'h0000_0100);
+  set_time(48'd9000, 30'd250_000_000, 16'h0F0F);
+  step_arm();
+  pulse_step("pulse step without a FIFO entry");
+  figure($sformatf("5 steps checked in the cycles around their strobes, %0d PPS edges",
+                   model.pps_count));
 endtask
 
 // TOD_SECOND writes completing from 4 cycles before to 4 cycles after a step strobe
@@ -348,7 +364,8 @@ task test_step_second_write();
   for (int k = -4; k <= 4; k++) second_write_round(k, refused);
   check(refused == 1, $sformatf(
         "%0d TOD_SECOND writes refused, expected only the one in the strobe cycle", refused));
-  figure($sformatf("9 write offsets around the strobe, %0d refused", refused));
+  figure($sformatf("9 write offsets around the strobe, %0d refused, %0d PPS edges", refused,
+                   model.pps_count));
 endtask
 
 // One step landing between the short and the full second, with a write of the short second
@@ -423,7 +440,8 @@ task test_step_second_range();
   range_round(-limit, -2, 0, "negative at the limit, write at strobe -2");
   range_round(-(limit + 1), -1, 1, "negative just outside, write at strobe -1");
   range_round(limit, 0, 2, "at the limit, write in the strobe cycle");
-  figure("7 steps at the range limit of a shortened second");
+  figure($sformatf("7 steps at the range limit of a shortened second, %0d PPS edges",
+                   model.pps_count));
 endtask
 
 // Lock, then a firmware step of the given offset with the range second written j cycles after
@@ -493,7 +511,7 @@ task test_step_commit();
   shadow = '{sec: 48'd4242, ns: 30'd123_456_789, frac: 32'h5555_0000};
   commit_round(48'd24000, 30'd400_000_000, longint'(300_000_000) << 16, shadow, 2'b01, 0,
                "set commit in the strobe cycle");
-  figure("5 commits around a servo step");
+  figure($sformatf("5 commits around a servo step, %0d PPS edges", model.pps_count));
 endtask
 
 // A servo step and a commit completing j cycles after its strobe
