@@ -426,9 +426,20 @@ Weaknesses and untested paths
      - The program reads the gains, limits and thresholds in different steps, so an update can see a
        mix of old and new values. Firmware must write them between updates. Not tested.
    * - Second length written while a servo step is pending
-     - The time-of-day unit refuses a ``TOD_SECOND`` write while a servo step is pending, and the
-       servo tests the step's range again against the second of its strobe cycle. A write that
-       completes in the strobe cycle itself is not covered by a test.
+     - The time-of-day unit refuses a ``TOD_SECOND`` write in the strobe cycle of a servo step, and
+       the servo tests the step's range again against the second of its strobe cycle.
+       ``tts.step_second_write`` and ``tts.step_second_range`` check writes completing from 4 cycles
+       before to 4 cycles after the strobe. A write in the strobe cycle of a step that this test
+       drops is accepted (seen in a scratch run, not kept). The specification refuses a write "in a
+       cycle in which the servo strobes a step" and does not say whether a dropped step counts, so
+       no test judges it.
+   * - Servo step in LOCKED
+     - A step update in LOCKED with an error above ``SERVO_UNLOCK_THRESHOLD`` returns the servo to
+       TRACK and raises ``SERVO_STATE`` and ``LOCK_LOST``, whether the step is made or dropped by the
+       range test in its strobe cycle (seen in a scratch run, not kept). The specification says
+       that a dropped step raises nothing, and also that every state change raises ``SERVO_STATE``,
+       and it does not say whether the unlock rule applies to a step. The bench's servo model keeps
+       LOCKED after a step. No test judges the state or these two interrupts after a step.
    * - Servo proofs
      - The servo has no formal proof. Its unit bench compares every output in every cycle with a
        fixed-point model.

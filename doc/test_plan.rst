@@ -1384,6 +1384,69 @@ every satellite is strong, so the WEAK outcome is not reached here. Tracking qua
 the loop unit bench. The continuous checks use the default seed only, and the long target runs
 three more seeds outside CI.
 
+Time-transfer core bench
+========================
+
+The bench in ``dv/tts`` drives ``mrl_tts`` through its ports, with the three clocks, the marks and
+the pulse input modelled in bench time. A model of the time of day, the PPS output and the registers
+predicts ``o_tod_sec``, ``o_tod_ns``, ``o_tod_valid``, ``o_pps`` and ``o_pps_fine`` in every cycle and
+the answer of every APB access, and the bench compares them. ``make test-tts`` runs each test in its
+own simulation and prints ``PASS tts.<name>`` or ``FAIL tts.<name>: <reason>``. You can run one
+test with ``build/tts/obj/Vtts_tb +test=<name>``.
+
+Most tests let the model follow the servo's rate and steps through a probe bound to the inputs of
+the time-of-day unit. The servo step tests below do not use the probe. Each of them places the step
+strobe p from its own stimulus and tells the model the step to expect, so the time of day, PSLVERR
+and ``o_irq`` are judged at the ports alone. The strobe of a firmware error is the cycle after the
+completing cycle w of its ``SERVO_FW_ERROR_HI`` write, and a pulse whose first high sample is taken
+by the falling edge in cycle k reaches the servo in cycle k + 6. The interface specification leaves
+the servo's latency to the servo design document, which gives 19 cycles from that strobe to the
+output and the step strobe, so p = w + 20 for firmware and p = k + 25 for a pulse. Each step is
+checked in these cycles:
+
+* T(p + 1) is T(p) plus one addend, and T(p + 2) = T(p + 1) + A(p + 1) + D, normalized with the
+  second length held in cycle p + 1,
+* ``o_irq`` (only ``SERVO_STEP`` enabled) is low up to cycle p and high from cycle p + 1,
+* no ``o_dco_valid`` comes between the update's strobe and p + 4.
+
+Afterwards ``STEP_USED``, ``STEP_RANGE``, ``SERVO_ERROR`` and one more ``SERVO_UPDATES`` are read,
+and ``SERVO_OUT``, ``SERVO_INTEG``, ``SERVO_AVERAGE`` and ``o_dco_word`` must not have changed.
+The servo runs on the DCO actuator with gains that saturate the output on any large error, so a
+filter run in place of a step shows. PPS is enabled, so the model also checks that no step makes
+an edge.
+
+=================== ==============================================================================
+Test                What it checks
+=================== ==============================================================================
+servo_step          An error at the step threshold runs the filter. Firmware steps forward over a
+                    second boundary and back over one, the step used up by the first (a later
+                    error runs the filter and loads the output in cycle p), a start that clears
+                    ``STEP_USED``, and no step with ``STEP`` clear. Pulse steps back from early in
+                    a second and forward from late in one, with the popped stamp compared with
+                    T(k) + (A(k) >> 18), and a pulse step with ``TS_CTRL.PULSE`` clear
+step_second_write   A write of a shorter ``TOD_SECOND`` completing in each cycle from p − 4 to
+                    p + 4, with a step that lands between the two second lengths. Only the write in
+                    cycle p is refused, and ``TOD_SECOND`` reads back unchanged after it. Writes up
+                    to p − 1 make the step carry at the new length, and later ones leave the step
+                    on the old length and carry once at the new length when it takes effect
+step_second_range   Firmware steps of ±(S·2^16 − 1), ±S·2^16 and ±(S·2^16 + 1) from LOCKED, with
+                    S shortened by a write completing in cycle p − 1 or p − 2. The steps inside
+                    are made and normalized at the new S. The others are dropped, with the time of
+                    day unchanged, no ``SERVO_STEP``, ``STEP_RANGE`` clear to a read taken in
+                    cycle p and set to one taken in p + 1, the output, J and H unchanged, and a later
+                    error running the filter. A write of the shorter S in cycle p is refused and
+                    the step of S·2^16 is made on the old S
+step_commit         A ``TOD_COMMIT`` step completing in cycle p − 1, p and p + 1, forward with two
+                    carries in all and backward with borrows, and a set in cycle p, which gives
+                    T(p + 2) = the shadow with ``SERVO_STEP`` still raised
+=================== ==============================================================================
+
+The specification does not say whether a ``TOD_SECOND`` write in the strobe cycle of a step that
+the range test drops is refused, nor whether a step update in LOCKED with an error above
+``SERVO_UNLOCK_THRESHOLD`` returns to TRACK, so no test judges either. The cycle of the servo's
+first range test is in the servo design document only, and ``step_second_range`` relies on it for
+the writes in cycle p − 2. The known issues give the behaviour seen in both open cases.
+
 Continuous integration
 ======================
 
