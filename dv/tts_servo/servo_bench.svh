@@ -30,6 +30,7 @@ class ServoBench;
     first_error = "";
     in = '{default: '0};
     in.second = 30'd1_000_000_000;
+    in.second_next = 30'd1_000_000_000;
     clear_counts();
   endfunction
 
@@ -61,6 +62,9 @@ class ServoBench;
     vif.pulse_valid = in.pulse_valid;
     vif.pulse_stamp = in.pulse_stamp;
     vif.second = in.second;
+    // Announce a change of S as a TOD_SECOND write does, with a zero value outside a write
+    vif.second_write = in.second_next != in.second;
+    vif.second_wdata = in.second_next != in.second ? in.second_next : '0;
     #1;
     expected = model.respond(in);
     last_rsp = vif.reg_rsp;
@@ -79,6 +83,7 @@ class ServoBench;
 
     @(posedge vif.clk);
     model.clock(in, cycle);
+    in.second = in.second_next;
     #1;
     cycle++;
     compare_outputs();

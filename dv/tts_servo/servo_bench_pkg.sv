@@ -71,6 +71,7 @@ package servo_bench_pkg;
     bit               pulse_valid;
     tts_time_t        pulse_stamp;
     bit [29:0]        second;
+    bit [29:0]        second_next;
   } servo_in_t;
 
   // One update as the specification computes it

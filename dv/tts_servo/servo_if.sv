@@ -15,6 +15,8 @@ interface servo_if
   logic                            pulse_valid;
   tts_time_t                       pulse_stamp;
   logic             [    NS_W-1:0] second;
+  logic                            second_write;
+  logic             [    NS_W-1:0] second_wdata;
   logic                            step_valid;
   logic signed      [OFFSET_W-1:0] step_offset;
   logic signed      [   OUT_W-1:0] rate;

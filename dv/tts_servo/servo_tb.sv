@@ -24,6 +24,8 @@ module servo_tb;
       .i_pulse_valid      (bus.pulse_valid),
       .i_pulse_stamp      (bus.pulse_stamp),
       .i_second           (bus.second),
+      .i_second_write     (bus.second_write),
+      .i_second_wdata     (bus.second_wdata),
       .o_step_valid       (bus.step_valid),
       .o_step_offset      (bus.step_offset),
       .o_rate             (bus.rate),

@@ -303,7 +303,7 @@ class ServoTests extends ServoBench;
     int ki_shift;
     bit [31:0] lock;
 
-    in.second = rng.chance(50) ? 30'd1_000_000 : 30'(rng.range(1000, 1_000_000_000));
+    in.second_next = rng.chance(50) ? 30'd1_000_000 : 30'(rng.range(1000, 1_000_000_000));
     if (source == SRC_DMTD) begin
       dco_gain = 1.0e-8 * 65536.0;
       rate_gain = 0.0;
@@ -642,7 +642,7 @@ class ServoTests extends ServoBench;
     longint second_scaled;
     int changes;
 
-    in.second = 30'd1_000_000;
+    in.second_next = 30'd1_000_000;
     second_scaled = 64'sd1_000_000 <<< 16;
     gains(1, 0, 0, 0);
     write_setting(SERVO_OUT_LIMIT, 32'h7FFF_FFFF);
@@ -721,8 +721,8 @@ class ServoTests extends ServoBench;
     start(SRC_FIRMWARE, 0, CTRL_STEP);
     fw_update(500 << 16);
     fw_error(900_000 << 16);
-    run_cycles(last_event[SRC_FIRMWARE] + LATENCY - cycle);
-    in.second = 30'd900_000;
+    run_cycles(last_event[SRC_FIRMWARE] + LATENCY - 1 - cycle);
+    in.second_next = 30'd900_000;
     settle();
     check(steps_seen == 3, "step that no longer fits the second");
     read_reg(SERVO_STATE, data);
@@ -730,7 +730,7 @@ class ServoTests extends ServoBench;
     expect_reg(SERVO_OUT, 500 << 16, "output after a dropped step");
     fw_update(-(899_999 << 16));
     check(steps_seen == 3, "step after the range was used");
-    in.second = 30'd1_000_000;
+    in.second_next = 30'd1_000_000;
   endtask
 
   // Lock declare and lose thresholds, and the holdover average
@@ -1122,7 +1122,7 @@ class ServoTests extends ServoBench;
     write_reg(SERVO_FW_TIMEOUT, 32'hFFFF_FFFF);
 
     $display("- pulse time error at half a second");
-    in.second = 30'd1000;
+    in.second_next = 30'd1000;
     half = 1000 <<< 15;
     start(SRC_PULSE);
     pulse_error(half - 1, -(half - 1));

@@ -37,6 +37,9 @@ module tts_tod_tb;
   tts_time_t                     tod_time;
   logic         [    ADDEND_W:0] tod_addend;
   logic         [      NS_W-1:0] tod_second;
+  logic                          tod_second_write;
+  logic         [      NS_W-1:0] tod_second_wdata;
+  logic         [      NS_W-1:0] tod_second_expect;
   logic                          tod_valid;
   logic                          pps;
   logic         [RESIDUAL_W-1:0] pps_fine;
@@ -82,6 +85,8 @@ module tts_tod_tb;
       .o_time             (tod_time),
       .o_addend           (tod_addend),
       .o_second           (tod_second),
+      .o_second_write     (tod_second_write),
+      .o_second_wdata     (tod_second_wdata),
       .o_valid            (tod_valid),
       .o_pps              (pps),
       .o_pps_fine         (pps_fine),
@@ -90,6 +95,13 @@ module tts_tod_tb;
       .o_irq_pps          (irq_pps),
       .o_irq_slew_done    (irq_slew_done)
   );
+
+  // Predict S from the reset or the write that the servo would see
+  always @(posedge clk) begin
+    if (!rst_n) tod_second_expect <= SECOND_NS;
+    else if (tod_second_write) tod_second_expect <= tod_second_wdata;
+    else tod_second_expect <= tod_second;
+  end
 
   always_comb begin
     irq_events = bench_events;
@@ -185,6 +197,7 @@ module tts_tod_tb;
         mismatch($sformatf("addend %0h, model %0h", tod_addend, model.addend));
       end
       if (tod_second != NS_W'(model.second)) mismatch("o_second");
+      if (tod_second != tod_second_expect) mismatch("o_second_write and o_second_wdata");
       if (pps != model.pps) mismatch($sformatf("o_pps %0b, model %0b", pps, model.pps));
       if (pps_fine != RESIDUAL_W'(model.residual)) begin
         mismatch($sformatf("o_pps_fine %05h, model %05h", pps_fine, model.residual));

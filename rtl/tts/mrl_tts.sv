@@ -62,6 +62,8 @@ module mrl_tts
   tts_time_t                       tod_time;
   logic             [  ADDEND_W:0] tod_addend;
   logic             [    NS_W-1:0] tod_second;
+  logic                            tod_second_write;
+  logic             [    NS_W-1:0] tod_second_wdata;
   logic                            tod_valid;
 
   // Pulse stamps for the servo
@@ -132,6 +134,8 @@ module mrl_tts
       .o_time             (tod_time),
       .o_addend           (tod_addend),
       .o_second           (tod_second),
+      .o_second_write     (tod_second_write),
+      .o_second_wdata     (tod_second_wdata),
       .o_valid            (tod_valid),
       .o_pps              (o_pps),
       .o_pps_fine         (o_pps_fine),
@@ -182,6 +186,8 @@ module mrl_tts
       .i_pulse_valid      (pulse_valid),
       .i_pulse_stamp      (pulse_stamp),
       .i_second           (tod_second),
+      .i_second_write     (tod_second_write),
+      .i_second_wdata     (tod_second_wdata),
       .o_step_valid       (step_valid),
       .o_step_offset      (step_offset),
       .o_rate             (servo_rate),

@@ -23,6 +23,8 @@ module mrl_tts_servo
     input  tts_time_t                       i_pulse_stamp,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [    NS_W-1:0] i_second,
+    input  logic                            i_second_write,
+    input  logic             [    NS_W-1:0] i_second_wdata,
     // time of day actuators
     output logic                            o_step_valid,
     output logic signed      [OFFSET_W-1:0] o_step_offset,
@@ -141,6 +143,7 @@ module mrl_tts_servo
   logic                                       dco_valid_r;
   logic                                       step_valid_r;
   logic signed       [          OFFSET_W-1:0] step_offset_r;
+  logic                                       step_fits_r;
   logic                                       irq_state_r;
   logic                                       irq_lock_gained_r;
   logic                                       irq_lock_lost_r;
@@ -193,6 +196,9 @@ module mrl_tts_servo
   // Filter results
   logic signed       [           ERROR_W-1:0] filter_error;
   logic signed       [             OUT_W-1:0] filter_error_sat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              [           ERROR_W-1:0] filter_magnitude;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed       [          UNWRAP_W-1:0] filter_target;
   logic signed       [        REG_DATA_W-1:0] filter_cycles;
   logic signed       [           INTEG_W-1:0] filter_integ;
@@ -210,8 +216,9 @@ module mrl_tts_servo
   logic                                       idle_load;
 
   // Step range at the strobe
-  logic signed       [          OFFSET_W-1:0] step_second;
-  logic                                       step_fits;
+  logic                                       step_fits_held;
+  logic                                       step_fits_written;
+  logic                                       step_fits_next;
   logic                                       step_strobe;
 
   // Decode the register address
@@ -477,6 +484,7 @@ module mrl_tts_servo
       .i_average         (average_r),
       .o_error           (filter_error),
       .o_error_sat       (filter_error_sat),
+      .o_magnitude       (filter_magnitude),
       .o_target          (filter_target),
       .o_cycles          (filter_cycles),
       .o_integ           (filter_integ),
@@ -534,7 +542,7 @@ module mrl_tts_servo
 
       // Drop a step that no longer fits the second. TOD_SECOND may have been written while the
       // program ran, and the time of day normalizes a step with one carry or borrow only.
-      if (step_valid_r && !step_fits) begin
+      if (step_valid_r && !step_fits_r) begin
         step_range_r <= 1'b1;
       end
 
@@ -633,6 +641,7 @@ module mrl_tts_servo
       dco_valid_r <= 1'b0;
       step_valid_r <= 1'b0;
       step_offset_r <= '0;
+      step_fits_r <= 1'b0;
     end else begin
       dco_valid_r <= out_load && !actuator_rate_r;
       if (out_load && !actuator_rate_r) begin
@@ -647,14 +656,20 @@ module mrl_tts_servo
       step_valid_r <= commit && take_step;
       if (commit && take_step) begin
         step_offset_r <= filter_error;
+        step_fits_r   <= step_fits_next;
       end
     end
   end
 
   // Test the step against the second length of its strobe cycle
-  assign step_second = OFFSET_W'({i_second, 16'h0});
-  assign step_fits = step_offset_r < step_second && step_offset_r > -step_second;
-  assign step_strobe = step_valid_r && step_fits;
+  // The test is made in the commit cycle against the S held now and against a TOD_SECOND value
+  // written now, which S takes in the strobe cycle. The write only selects between the two results,
+  // so the strobe leaves flops and the APB data path does not run through the comparators. S·2^16
+  // has no bits below 16, so |D| < S·2^16 is |D| >> 16 < S.
+  assign step_fits_held = filter_magnitude[ERROR_W-1:16] < (ERROR_W - 16)'(i_second);
+  assign step_fits_written = filter_magnitude[ERROR_W-1:16] < (ERROR_W - 16)'(i_second_wdata);
+  assign step_fits_next = i_second_write ? step_fits_written : step_fits_held;
+  assign step_strobe = step_valid_r && step_fits_r;
 
   // Hold the DCO strobe low from the first reset cycle
   assign o_dco_word = dco_word_r;
@@ -752,6 +767,16 @@ module mrl_tts_servo
   a_holdover_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == SERVO_HOLDOVER |-> out_r == average_r[INTEG_W-1:INTEG_FRAC_W]);
+
+  // Range test of the step against the S of its strobe cycle
+  logic signed [OFFSET_W-1:0] step_second;
+  logic step_fits;
+
+  assign step_second = OFFSET_W'({i_second, 16'h0});
+  assign step_fits   = step_offset_r < step_second && step_offset_r > -step_second;
+
+  a_step_fits_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_valid_r |-> step_fits_r == step_fits);
 `endif
 
 endmodule

@@ -35,6 +35,7 @@ module mrl_tts_servo_filter
     // results, held from the commit step until the next start
     output logic signed       [     ERROR_W-1:0] o_error,
     output logic signed       [       OUT_W-1:0] o_error_sat,
+    output logic              [     ERROR_W-1:0] o_magnitude,
     output logic signed       [    UNWRAP_W-1:0] o_target,
     output logic signed       [  REG_DATA_W-1:0] o_cycles,
     output logic signed       [     INTEG_W-1:0] o_integ,
@@ -407,6 +408,7 @@ module mrl_tts_servo_filter
 
   assign o_error = error_r;
   assign o_error_sat = error_sat_r;
+  assign o_magnitude = goal_r;
   assign o_target = target_r;
   assign o_cycles = cycles_r;
   assign o_integ = integ_r;
@@ -443,6 +445,10 @@ module mrl_tts_servo_filter
   a_step_advance :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_busy && !o_done && !i_cancel |=> step_r == step_next);
+
+  a_magnitude :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done |-> o_magnitude == (o_error < 0 ? -o_error : o_error));
 
   a_product_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -17,6 +17,8 @@ module mrl_tts_tod
     output tts_time_t                     o_time,
     output logic         [    ADDEND_W:0] o_addend,
     output logic         [      NS_W-1:0] o_second,
+    output logic                          o_second_write,
+    output logic         [      NS_W-1:0] o_second_wdata,
     output logic                          o_valid,
     // outputs of the core
     output logic                          o_pps,
@@ -297,11 +299,26 @@ module mrl_tts_tod
   assign o_time = '{sec: time_sec, ns: time_ns, frac: time_frac[FRAC_W-1:FRAC_W-STAMP_FRAC_W]};
   assign o_addend = addend;
   assign o_second = second_r;
+  assign o_second_write = write && i_reg.addr == ADDR_TOD_SECOND;
+  assign o_second_wdata = i_reg.wdata[NS_W-1:0];
   assign o_valid = time_valid;
   assign o_pps = pps;
   assign o_pps_fine = residual;
   assign o_tod_sec = time_sec;
   assign o_tod_ns = time_ns;
+
+`ifndef SYNTHESIS
+  // Predict S from the write that the servo sees
+  logic [NS_W-1:0] second_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_expect_r <= SECOND_NS;
+    end else begin
+      second_expect_r <= o_second_write ? o_second_wdata : second_r;
+    end
+  end
+`endif
 
 `ifdef FORMAL
 `ifndef FORMAL_SUMS_ONLY
@@ -313,6 +330,13 @@ module mrl_tts_tod
       assert (pps_width_r != '0);
       assert (!(commit_set && commit_step));
       assert (!(write && i_reg.addr == ADDR_TOD_SECOND && i_step_valid));
+    end
+  end
+
+  // S takes exactly the change announced in the cycle before
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert (second_r == second_expect_r);
     end
   end
 `endif
@@ -335,6 +359,11 @@ module mrl_tts_tod
     );
   endproperty
   assert property (p_second_kept_under_step);
+
+  property p_second_announced;
+    @(posedge i_clk) disable iff (!i_rst_n) second_r == second_expect_r;
+  endproperty
+  assert property (p_second_announced);
 
   property p_commit_blocked_by_slew;
     @(posedge i_clk) disable iff (!i_rst_n) (commit_set || commit_step) |-> !slew_busy;
