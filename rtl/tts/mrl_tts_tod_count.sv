@@ -157,9 +157,9 @@ module mrl_tts_tod_count
   // A servo step lies within one second of zero and a commit step's sub-second part within
   // [0, S), so their sum needs at most one carry or borrow. Every candidate is formed from
   // registers and the servo offset, and the commit decision, which comes late from the written
-  // value, only selects among them. The carry or borrow is kept as a small adjustment and added to
-  // the seconds in the next cycle, so no incrementer follows the selection.
-  assign servo_row = i_step_valid ? SUM_W'(i_step_offset) : '0;
+  // value, and the servo strobe only select among them. The carry or borrow is kept as a small
+  // adjustment and added to the seconds in the next cycle, so no incrementer follows the selection.
+  assign servo_row = SUM_W'(i_step_offset);
   assign shadow_row = SUM_W'({i_shadow.ns, i_shadow.frac});
   assign second_row = SUM_W'({i_second, {STAMP_FRAC_W{1'b0}}});
   assign under_rows = carry_save(shadow_row, servo_row, second_row);
@@ -204,7 +204,9 @@ module mrl_tts_tod_count
     end else begin
       jump_set_r  <= i_commit_set;
       jump_step_r <= !i_commit_set && (i_commit_step || i_step_valid);
-      if (i_commit_set) begin
+      // A commit step alone needs no normalization, because a commit is refused unless the shadow
+      // nanoseconds are below S.
+      if (i_commit_set || (i_commit_step && !i_step_valid)) begin
         jump_sec_r <= i_shadow.sec;
         jump_adjust_r <= '0;
         jump_subsec_r <= {i_shadow.ns, i_shadow.frac};
@@ -625,6 +627,7 @@ module mrl_tts_tod_count
       assert (jump_step_r || jump_set_r ||
               (jump_sec_r == '0 && jump_adjust_r == '0 && jump_subsec_r == '0));
       assert (!check_valid_r || !check_servo_r || i_second == expect_second_r);
+      assert (!i_commit_step || i_shadow.ns < i_second);
     end
   end
 
@@ -688,6 +691,11 @@ module mrl_tts_tod_count
     );
   endproperty
   assert property (p_servo_step_range);
+
+  property p_commit_step_normal;
+    @(posedge i_clk) disable iff (!i_rst_n) i_commit_step |-> i_shadow.ns < i_second;
+  endproperty
+  assert property (p_commit_step_normal);
 
   property p_pps_width;
     @(posedge i_clk) disable iff (!i_rst_n) pps_rise |=> pps_r && pps_remain_r == $past(
