@@ -114,6 +114,7 @@ module mrl_tts_servo_filter
 
   // Multiplier and shifter
   logic mult_valid;
+  logic gain_kp_r;
   logic product_valid;
   logic signed [GAIN_MANT_W-1:0] mult_gain;
   logic signed [PRODUCT_W-1:0] product;
@@ -275,8 +276,14 @@ module mrl_tts_servo_filter
   assign sum = sum_carry[SUM_W:1];
 
   // Share one multiplier between the proportional and integral gains
+  // The gain choice is registered from the step before, so that it leaves a flop of its own rather
+  // than the heavily loaded step bit. Only steps 7 and 8 use the product.
+  always_ff @(posedge i_clk) begin
+    gain_kp_r <= step_r[STEP_MAGNITUDE];
+  end
+
   assign mult_valid = step_r[STEP_STEP_TEST] || step_r[STEP_LOCK_TEST];
-  assign mult_gain = step_r[STEP_STEP_TEST] ? i_kp_mant : i_ki_mant;
+  assign mult_gain  = gain_kp_r ? i_kp_mant : i_ki_mant;
 
   mrl_tts_servo_mult u_mult (
       .i_clk    (i_clk),
@@ -449,6 +456,10 @@ module mrl_tts_servo_filter
   a_magnitude :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done |-> o_magnitude == (o_error < 0 ? -o_error : o_error));
+
+  a_gain_choice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mult_valid |-> gain_kp_r == step_r[STEP_STEP_TEST]);
 
   a_product_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
