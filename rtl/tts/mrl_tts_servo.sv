@@ -663,9 +663,9 @@ module mrl_tts_servo
 
   // Test the step against the second length of its strobe cycle
   // The test is made in the commit cycle against the S held now and against a TOD_SECOND value
-  // written now, which S takes in the strobe cycle. The write only selects between the two results,
-  // so the strobe leaves flops and the APB data path does not run through the comparators. S·2^16
-  // has no bits below 16, so |D| < S·2^16 is |D| >> 16 < S.
+  // written now, which S takes in the strobe cycle. The accepted write only selects between the two
+  // results, so the refusal logic stays off the comparators and the strobe leaves flops. S·2^16 has
+  // no bits below 16, so |D| < S·2^16 is |D| >> 16 < S.
   assign step_fits_held = filter_magnitude[ERROR_W-1:16] < (ERROR_W - 16)'(i_second);
   assign step_fits_written = filter_magnitude[ERROR_W-1:16] < (ERROR_W - 16)'(i_second_wdata);
   assign step_fits_next = i_second_write ? step_fits_written : step_fits_held;
