@@ -46,6 +46,9 @@ Port                      Dir   Width Description
 ``i_pulse_valid``         in    1     A pulse stamp is on ``i_pulse_stamp``
 ``i_pulse_stamp``         in    94    The stamp, of which the servo uses ``ns`` and ``frac``
 ``i_second``              in    30    Second length S
+``i_second_write``        in    1     A ``TOD_SECOND`` write is accepted, so S takes
+                                      ``i_second_wdata`` in the next cycle
+``i_second_wdata``        in    30    The written second length
 ``o_step_valid``          out   1     One-cycle strobe of a time-of-day step
 ``o_step_offset``         out   48    Offset of the latest step in 2^-16 ns
 ``o_rate``                out   32    Servo output, the rate Rs in 2^-32 ns per cycle
@@ -195,8 +198,13 @@ first cycle of the state or output that it reports, and ``INT_STATUS`` is set in
 a load for the first reset cycle.
 
 The step strobe register is loaded by the commit, and ``o_step_valid`` and ``o_irq_step`` show it
-only when \|D\| < S·2^16 with the ``i_second`` of the strobe cycle. The step register holds D, so
-the test is two comparisons against ±S·2^16. A step that fails it is dropped and sets
+only when \|D\| < S·2^16 with the S of the strobe cycle. S can change only by a ``TOD_SECOND``
+write accepted in the cycle before, so the commit makes the test one cycle early. It compares
+\|e\| >> 16 (\|e\| from the goal register) with ``i_second`` and with ``i_second_wdata``, lets
+``i_second_write`` choose between the two results, and loads the result into a flop beside D. The
+strobe is then the AND of two flops, and the time of day can start its normalization of D at the
+clock edge. The assertion ``a_step_fits_early`` checks in every strobe cycle that the registered
+result equals the test of D against ``i_second``. A step that fails the test is dropped and sets
 ``STEP_RANGE`` in the next cycle. The commit has then taken the update as a step, so the output, J
 and H keep their values. ``TOD_SECOND`` written while the program runs is the only way to fail
 this test, because the program itself tests the range in step 10.
@@ -243,6 +251,9 @@ Assertion                        Checks
 ``a_commit_running``             no commit in IDLE
 ``a_dco_only_in_dco_mode``       ``o_dco_valid`` only with the DCO actuator
 ``a_step_once_per_start``        a step only in a time mode and only once per start
+``a_step_fits_early``            the range result registered at the commit equals the test of D
+                                 against the S of the strobe cycle
+``a_magnitude`` (filter)         \|e\| from the goal register equals the magnitude of e at the commit
 ``a_holdover_output``            the output equals H >> 16 throughout HOLDOVER
 ================================ ====================================================================
 
@@ -254,9 +265,12 @@ register accesses, including the firmware error writes. It drives the register p
 does, with a setup cycle after every access. ``make test-tts_servo`` runs its tests,
 each in its own simulation, and prints one result line per test. A fixed-point model, written from
 the specification and the timing above, predicts the register answer in every cycle and every
-output after every cycle, and the bench compares them in every test. ``o_dco_valid``,
-``o_step_valid``, ``o_irq_step`` and ``o_irq_pulse_missing`` depend on the inputs of their own
-cycle, so the bench also compares them within each cycle, after it drives the inputs. A plant closes the loop: an
+output after every cycle, and the bench compares them in every test. ``o_dco_valid`` and
+``o_irq_pulse_missing`` depend on the inputs of their own cycle, so the bench compares them, with
+``o_step_valid`` and ``o_irq_step``, within each cycle, after it drives the inputs. A test that sets
+S sets the value of the next cycle, and the bench drives ``i_second_write`` and ``i_second_wdata``
+in the cycle before the change, as the time of day does (``i_second_wdata`` is 0 in other cycles). A
+plant closes the loop: an
 oscillator whose phase (2^-16 cycle) or time error (2^-16 ns) integrates its frequency offset and
 the DCO word or the rate every cycle, measured by rounding toward minus infinity.
 

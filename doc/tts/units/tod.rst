@@ -37,6 +37,9 @@ Port                             Dir   Width  Description
 ``o_time``                       out   94     T(c) with the fraction cut to 16 bits
 ``o_addend``                     out   37     A(c), 2^-32 ns
 ``o_second``                     out   30     S, the second length in ns
+``o_second_write``               out   1      A ``TOD_SECOND`` write is accepted, so S takes
+                                              ``o_second_wdata`` in the next cycle
+``o_second_wdata``               out   30     Bits 29:0 of the written value
 ``o_valid``                      out   1      The time of day has been set
 ``o_pps``                        out   1      Pulse output
 ``o_pps_fine``                   out   20     Residual of the latest edge, 2^-16 ns
@@ -75,7 +78,9 @@ is normalized, and in the next cycle it is added to the time. The normalization 
 step and a servo step of the same cycle. The commit's sub-second part lies in [0, S) and the servo's
 offset within one second of zero, so their sum needs at most one carry or borrow. All candidates
 are formed from the shadow, S and the servo offset, and the commit decision, which depends on the
-written value, only selects among them at the end. The result is held in the step register: the
+written value, and the servo step strobe only select among them at the end. A commit step without
+a servo step takes the shadow as it is, because a commit is refused unless the shadow nanoseconds
+are below S. The result is held in the step register: the
 shadow seconds, a 3-bit adjustment of −1, 0 or +1 second and a 46-bit sub-second part. The
 adjustment is added to the seconds in the next cycle, so no incrementer follows the selection. The
 register is cleared in every other cycle, so the counter adds zero when nothing is pending. A set
@@ -126,6 +131,10 @@ access is not refused. The commit refusal compares the shadow nanoseconds with S
 remainder. The slew start refusal compares twice the rate with the increment, which avoids
 rounding of I/2. The ``TOD_SECOND`` refusal includes the servo step strobe of the same cycle.
 
+An accepted ``TOD_SECOND`` write raises ``o_second_write`` in its cycle, with the written value on
+``o_second_wdata``. The servo uses the pair to test a step one cycle ahead against the S of its
+strobe cycle.
+
 A read of ``TOD_NS`` copies T.sec and the 32-bit T.frac of the same cycle into holding registers.
 A read of ``PPS_RESIDUAL`` copies the seconds of the latest edge. Both holding registers reset to 0.
 
@@ -137,8 +146,11 @@ sums and their selection into the time registers, and the slew amount through th
 its clamp. Three inputs start paths that end in this unit: the servo step offset, which runs
 through the normalization adders into the step register, the servo rate into the addend, and the
 written value, which reaches the step register only through the final selection and leaves as the
-commit refusal on ``o_pslverr`` without a register. Their margin depends on how late the servo and
-``mrl_tts_csr`` drive them. You can synthesize the unit alone with the core's configuration by
+commit refusal on ``o_pslverr`` without a register. The servo step strobe also reaches the step
+register only through the final selection. The step offset and the strobe come from flops of the
+servo, and the written value and the ``TOD_SECOND`` write leave the unit again on
+``o_second_wdata`` and ``o_second_write`` toward the servo's range test. Their margin depends on
+how late the servo and ``mrl_tts_csr`` drive them. You can synthesize the unit alone with the core's configuration by
 setting ``MRL_TTS_LIST`` to a file list of the package and the two modules and naming
 ``mrl_tts_tod`` as the top of ``scripts/synth.sh``. The constraints then give every input port
 30% of the period, which is more than the core's own flops take.
@@ -149,7 +161,9 @@ Verification
 ``make test-tts_tod`` builds a directed bench of ``mrl_tts_csr`` with ``mrl_tts_tod`` and three
 stand-in regions. A model of the specification, written apart from the RTL, predicts the time of
 day, the addend, the pulse, the residual, ``o_tod_valid``, ``INT_STATUS`` and every APB answer, and
-the bench compares them in every cycle. The model applies a step in the order the specification
+the bench compares them in every cycle. It also checks in every cycle that S equals the value that
+``o_second_write`` and ``o_second_wdata`` announced in the cycle before. The model applies a step in
+the order the specification
 gives (the carry, then the servo step, then the commit step), which is a different order from the
 RTL.
 
@@ -184,7 +198,9 @@ second count. The formula is written in the proof as one sum normalized with up 
 and it is checked whenever the time before the step is normalized. The job also proves that the
 slew remainder and the addend follow their formulas, that no slew amount exceeds the rate, that the
 settings stay inside their accepted ranges, that S is unchanged in the cycle after a servo step,
-and that a normalized time stays normalized while S is unchanged. Its environment
+that S changes only as ``o_second_write`` and ``o_second_wdata`` announce, that an accepted commit
+step has its shadow nanoseconds below S, and that a normalized time stays normalized while S is
+unchanged. Its environment
 (``formal/tts/mrl_tts_tod_env.sv``) drives the register port as ``mrl_tts_csr`` does and keeps servo
 steps within one second.
 
@@ -216,4 +232,6 @@ Property                        Meaning
 ``p_one_access``                the register port never reads and writes at once
 ``p_commit_blocked_by_slew``    no set or step is accepted while a slew runs
 ``p_second_kept_under_step``    S does not change in the cycle after a servo step
+``p_second_announced``          S takes exactly the write announced in the cycle before
+``p_commit_step_normal``        an accepted commit step has its shadow nanoseconds below S
 =============================== =================================================================
