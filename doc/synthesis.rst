@@ -934,33 +934,35 @@ Both timing steps also write ``windows.rpt`` with the minimum and maximum slack 
 add the count of missed windows to ``summary.rpt``. The constraints stop the run when a window's
 first flop is not found, and ``make synth-tts`` fails when a window is missed or has no timed path.
 
-The figures below come from one ``make synth-tts`` on the shipped sources, run on 21 December 2026.
+The figures below come from one ``make synth-tts`` on the shipped sources.
 
 ============================== ======== ============ ===========================================
 Instance                       Cells    Area (um²)   Contents
 ============================== ======== ============ ===========================================
-``u_dmtd``                     3,487    57,900       samplers, deglitchers, phase and averages
-``u_tod``                      15,781   188,700      registers (2,787) and counter (12,994)
-``u_stamp``                    19,335   486,400      stamp arithmetic, phase extrapolation,
+``u_dmtd``                     7,036    101,300      samplers, deglitchers (3,487), phase and
+                                                     averages (3,549)
+``u_tod``                      15,387   185,400      registers (2,836) and counter (12,551)
+``u_stamp``                    19,584   485,400      stamp arithmetic, phase extrapolation,
                                                      staging, shared adder, FIFO with 5 macros
-``u_servo``                    12,125   174,000      registers and states (6,471), filter
-                                                     program (472) and multiplier (5,182)
-``mrl_tts`` total              60,272   1,020,000    5,622 flops, five RM_IHPSG13_2P_64x22 macros
+``u_servo``                    17,027   226,100      registers and states (6,416), filter
+                                                     program (5,429) and multiplier (5,182)
+``mrl_tts`` total              59,723   1,009,000    5,624 flops, five RM_IHPSG13_2P_64x22 macros
                                                      (196,992 um²)
 ============================== ======== ============ ===========================================
 
-The servo row sums ``mrl_tts_servo`` with its filter and multiplier, and the stamp row sums
-``mrl_tts_stamp`` with its submodules. The top level adds about 2,000 cells of APB slave and glue.
+Each row sums the instance with its submodules. The top level adds 689 cells of APB slave and glue.
 
-After pre-placement buffering the worst setup slack is −1.827 ns at 35 endpoints, all in the time
-of day unit: the register ``o_second`` (the second length S) to ``jump_subsec_r`` and
-``jump_adjust_r`` of ``u_tod/u_count``. The path runs through the servo's range test of a step
-against S in its strobe cycle, the step offset selection and the carry-save normalization of the
-step. Before buffering it is −1.685 ns. Eight more endpoints on the same registers are inside the
-0.8 ns margin. The four stamp windows are also inside it, since their bounds are far shorter than a
-cycle. Every other endpoint has more than 0.8 ns. Hold misses by up to 0.506 ns at 122 data inputs
-of the FIFO macros, which the layout's hold repair must fix. This miss is listed in the known
-issues.
+After pre-placement buffering the worst setup slack is 0.086 ns and no endpoint fails. Only the four
+stamp windows are inside the 0.8 ns margin, since their bounds are far shorter than a cycle. The
+worst other endpoint is ``o_pslverr`` at 0.891 ns, from ``i_pwdata`` through a register refusal,
+which runs from port to port within one cycle. Before buffering the worst setup slack is 0.080 ns,
+at the same windows. The servo makes the range test of a step in the commit cycle and registers it
+(servo design document, States), so the step reaches the time of day from flops. The worst path
+into the step register of the time of day (``jump_subsec_r`` and ``jump_adjust_r`` of
+``u_tod/u_count``) then has 1.889 ns, and the worst into the registered range test
+(``u_servo/step_fits_r``) 2.684 ns. Hold misses by up to 0.506 ns at
+122 data inputs of the FIFO macros, which the layout's hold repair must fix. This miss is listed in
+the known issues.
 
 Every window is met. The clocks are ideal here, so the slacks cover only the data part of each
 window, and the clock latencies are left to a layout (listed in the known issues).
