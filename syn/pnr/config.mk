@@ -16,13 +16,12 @@ ifeq ($(UNIT),mrl_corr)
 export VERILOG_TOP_PARAMS = NUM_CHANNELS_P 4 NUM_LANES_P 2
 endif
 
-# Repair setup and hold to a margin before detailed routing
-# The routed design's extracted parasitics and its sharper slews at the SRAM pins cost up to about
-# 0.35 ns of hold slack after global route, where the macro hold time rises steeply as the data
-# slew falls, and some setup slack on paths to the unit ports. The repair must therefore leave more
-# than the final checks ask for.
+# Repair setup to a margin before detailed routing, and hold to a wider one after global route
+# The routed design's extracted parasitics cost some of the slack that the estimates show, so the
+# repair must leave more than the final checks ask for. The hold margin after global route is
+# applied by syn/pnr/grt_repair.tcl, while clock tree synthesis keeps the synthesis margin.
 export SETUP_SLACK_MARGIN = 0.3
-export HOLD_SLACK_MARGIN = 0.5
+export MRL_ROUTE_HOLD_MARGIN = 0.45
 
 # Core 20 um inside the die so the power ring fits
 export CORE_MARGIN = 20
@@ -35,7 +34,7 @@ MRL_CORNER_SLACK := $(MRL_PNR_DIR)/corner_slack.tcl
 export POST_FLOORPLAN_TCL = $(MRL_CORNER_SLACK)
 export POST_DETAIL_PLACE_TCL = $(MRL_CORNER_SLACK)
 export POST_CTS_TCL = $(MRL_CORNER_SLACK)
-export POST_GLOBAL_ROUTE_TCL = $(MRL_PNR_DIR)/grt_antenna.tcl
+export POST_GLOBAL_ROUTE_TCL = $(MRL_PNR_DIR)/grt_repair.tcl
 export MRL_CORNER_SLACK
 export POST_FINAL_REPORT_TCL = $(MRL_CORNER_SLACK)
 
