@@ -12,12 +12,18 @@ module mrl_sync #(
 
   logic [STAGES-1:0] stage_r;
 
-  // Shift through the flop chain
+  // Sample the input. This flop has no reset, so that the input reaches its D pin by wire alone and
+  // hold repair can add delay there. It keeps sampling through a reset.
+  always_ff @(posedge i_clk) begin
+    stage_r[0] <= i_async;
+  end
+
+  // Shift through the later stages
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_r <= {STAGES{RESET_VALUE}};
+      stage_r[STAGES-1:1] <= {(STAGES - 1) {RESET_VALUE}};
     end else begin
-      stage_r <= {stage_r[STAGES-2:0], i_async};
+      stage_r[STAGES-1:1] <= stage_r[STAGES-2:0];
     end
   end
 

@@ -13,14 +13,10 @@ module mrl_sync_fall #(
   logic              first_r;
   logic [STAGES-2:0] stage_r;
 
-  // Sample on the falling edge. The reset is synchronous to the rising edge, so it reaches this
-  // flop through a half-cycle path.
+  // Sample on the falling edge. This flop has no reset, so that the input reaches its D pin by wire
+  // alone and hold repair can add delay there. It keeps sampling through a reset.
   always_ff @(negedge i_clk) begin
-    if (!i_rst_n) begin
-      first_r <= RESET_VALUE;
-    end else begin
-      first_r <= i_async;
-    end
+    first_r <= i_async;
   end
 
   // Shift through the rising-edge stages
