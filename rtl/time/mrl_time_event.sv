@@ -18,6 +18,7 @@ module mrl_time_event
   localparam int WINDOW_W = 7;
 
   logic                  event_sync;
+  logic   [         1:0] settle_r;
   logic                  event_prev_r;
   logic                  event_open_r;
   logic   [WINDOW_W-1:0] event_window_r;
@@ -38,6 +39,17 @@ module mrl_time_event
       .o_sync (event_sync)
   );
 
+  // Count the two cycles after reset. The synchronizer's first flop is not reset, so in the first
+  // cycle after reset its output carries a sample taken while the reset was asserted, and that
+  // sample must not act as the low one before an event.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else begin
+      settle_r <= {settle_r[0], 1'b1};
+    end
+  end
+
   assign event_rise = event_sync && !event_prev_r;
   assign event_close = event_open_r && event_window_r == WINDOW_W'(EVENT_WINDOW - 2);
   assign event_merged_sum = (event_rise && event_merged_r != 8'hFF) ?
@@ -52,7 +64,7 @@ module mrl_time_event
       event_stamp_r  <= '0;
       event_merged_r <= '0;
     end else begin
-      event_prev_r <= event_sync;
+      event_prev_r <= event_sync || !settle_r[1];
       if (event_open_r) begin
         event_window_r <= event_window_r + 1'b1;
         event_merged_r <= event_merged_sum;
