@@ -207,8 +207,10 @@ fixed at its cause unless the last column says it is open.
      - ``top.handover_cmd_refusal``, ``e2e.reconfigure``
    * - ``i_event`` held high across reset would have been stamped at cycle -1.
      - low
-     - The synchronizer resets to one.
-     - ``top.events``
+     - The synchronizer's second flop and the previous-value flop reset to one, and the previous-value
+       flop is held at one in the first cycle after reset, because the synchronizer's first flop is
+       not reset.
+     - ``top.events``, ``top.event_reset``
    * - The handover's start epoch followed the plan's half-sample resampler offset and started the
        channel 0.47 sample early on average.
      - medium

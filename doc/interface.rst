@@ -342,8 +342,9 @@ Events
 ======
 
 ``i_event`` passes through a two-stage synchronizer and a rising edge detector. It is sampled at
-every clock edge, and an event is a high sample that follows a low sample. A level that is already
-high when reset ends is not an event. The stamp of an event is the cycle in which ``i_event`` was
+every clock edge, and an event is a high sample that follows a low sample. Samples taken while
+``i_rst_n`` is sampled low never count, so a level that is high at the edge at which ``i_rst_n`` is
+first sampled high is not an event, and the earliest stamp is 0. The stamp of an event is the cycle in which ``i_event`` was
 first sampled high. ``i_event`` should stay high and low for at least 2 cycles each, because a
 shorter pulse can be missed.
 

@@ -162,6 +162,12 @@ Tests
        W1C while the FIFO is full, cleared by a W1C after the flush), flush, and pops of the empty
        FIFO
      - APB, events
+   * - event_reset
+     - ``i_event`` raised in each cycle from four cycles before the end of an eight-cycle reset to
+       two cycles after it. A level first sampled high at or before the edge that ends the reset
+       makes no entry, and a later one makes one entry stamped with its cycle, with ``EVENT_LEVEL``
+       and ``EVENT_MERGED`` read after each release
+     - reset, events
    * - interrupts
      - ``SAMPLE_OVERRUN`` set while disabled with ``o_irq`` low, enable, ``INT_PENDING``, W1C,
        ``o_irq`` in the cycle after a dropped strobe, ``LATE_START`` with ``CH_LATE_START``,

@@ -117,9 +117,13 @@ simulation assertion checks that the comparator never fires while the pulse regi
 Event detector
 --------------
 
-The synchronizer flops and the previous-value flop reset to 1, so a level that is already high
-when reset ends is not an event. A rising edge seen at the synchronizer output in cycle ``d`` was
-first sampled high in cycle ``d - 2``, which becomes the stamp. The merge window is a 7-bit counter
+The synchronizer's first flop has no reset, so ``i_event`` reaches its data pin by wire. It keeps
+sampling through the reset, and in cycle 0 the synchronizer output carries the sample of cycle -2,
+taken while ``i_rst_n`` was low. The second flop and the previous-value flop reset to 1, and a
+two-flop shift register that starts after reset holds the previous-value flop at 1 through cycle 1.
+The first sample that can count as low is therefore the one taken at the edge that ends the reset,
+and a level that is high at that edge is not an event. A rising edge seen at the synchronizer output
+in cycle ``d`` was first sampled high in cycle ``d - 2``, which becomes the stamp. The merge window is a 7-bit counter
 that starts in the cycle after the opening edge and closes the entry after 63 cycles. The entry is
 pushed to the event FIFO in ``mrl_csr`` together with any merge detected in the closing cycle.
 

@@ -17,7 +17,7 @@ package mrl_top_test_pkg;
 
     function new(virtual mrl_top_if top_pins, virtual mrl_apb_if apb_pins, bit [63:0] seed);
       super.new(top_pins, apb_pins, seed);
-      all_tests = '{"registers", "measure", "visits", "epoch_spacing", "restart", "pps", "events",
+      all_tests = '{"registers", "measure", "visits", "epoch_spacing", "restart", "pps", "events", "event_reset",
                     "interrupts", "reset", "firmware_restart", "reconfigure", "front_end", "init_start",
                     "init_commit_busy", "pps_reenable", "handover_cmd_refusal", "data_bits_short",
                     "data_bits_long"};
@@ -63,6 +63,7 @@ package mrl_top_test_pkg;
         "restart": test_restart();
         "pps": test_pps();
         "events": test_events();
+        "event_reset": test_event_reset();
         "interrupts": test_interrupts();
         "reset": test_reset();
         "firmware_restart": test_firmware_restart();
@@ -905,6 +906,51 @@ package mrl_top_test_pkg;
       check_event_pops(1);
       event_pulse(2, 100);
       check_event_pops(2);
+    endtask
+
+    // Raise i_event in each cycle from four before the end of a reset to two after it. A level first
+    // sampled high at or before the releasing edge (cycle -1) is no event, a later one is stamped
+    // with its cycle. The synchronizer's first flop keeps sampling through the reset.
+    task test_event_reset();
+      int entries;
+      reset_dut(4);
+      stream_on = 1;
+      for (int first_high = -4; first_high <= 2; first_high++) begin
+        $display("top.event_reset: i_event first high in cycle %0d", first_high);
+        event_level = 0;
+        wait_cycles(10);
+
+        // Hold the reset for eight cycles and raise the pin inside it
+        @(negedge pins.clk);
+        pins.rst_n = 0;
+        in_reset = 1;
+        for (int c = -8; c <= -1; c++) begin
+          @(negedge pins.clk);
+          if (c == first_high) pins.event_in = 1;
+        end
+        pins.rst_n = 1;
+        origin = bench_cycle + 1;
+        reset_models();
+        in_reset = 0;
+
+        // Keep a level raised in reset out of the model, and raise the later ones through it
+        event_level = first_high < 0;
+        last_event_level = event_level;
+        if (first_high >= 0) begin
+          wait_cycles(first_high + 1);
+          event_level = 1;
+        end
+        wait_cycles(20);
+        event_level = 0;
+        wait_cycles(80);
+
+        entries = timing.event_fifo.size();
+        expect_equal($sformatf("entries for a first high sample in cycle %0d", first_high), entries,
+                     first_high >= 0 ? 1 : 0);
+        read_expect("EVENT_LEVEL", entries);
+        check_event_pops(entries + 1);
+        read_expect("EVENT_MERGED", 0);
+      end
     endtask
 
     // Wait for o_irq with a timeout; returns the cycle or -1

@@ -39,9 +39,8 @@ module mrl_time_event
       .o_sync (event_sync)
   );
 
-  // Count the two cycles after reset. The synchronizer's first flop is not reset, so in the first
-  // cycle after reset its output carries a sample taken while the reset was asserted, and that
-  // sample must not act as the low one before an event.
+  // Mark the first two cycles after reset. The synchronizer's first flop is not reset, so in cycle 0
+  // its output carries a sample taken in reset, which must not act as the low sample of an event.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settle_r <= '0;

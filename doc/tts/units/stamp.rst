@@ -49,6 +49,12 @@ domain. ``mrl_sync`` has two rising-edge stages. ``mrl_sync_fall`` samples on th
 then passes two rising-edge stages. Its first flop has only half a cycle to settle, which is why a
 full-cycle stage follows it.
 
+The first flop of both synchronizers has no reset, so the toggle reaches its data pin through wire
+and buffers only. A reset term would put a gate there, which carries the reset path as well and
+leaves the layout's hold repair no room to add delay on the toggle's path. The first flop keeps
+sampling through the core reset, and only the later stages take the reset value. The pulse
+synchronizers are built the same way.
+
 If the reference edge lies a fraction p of cycle c after the local edge, the rising-edge output
 changes in cycle c + 2 and the falling-edge output in c + 2 for p below 1/2 and c + 3 above. Near
 p = 0 the rising-edge chain may take the change one cycle early or late, and near p = 1/2 the
@@ -95,10 +101,12 @@ The toggle and the flag are set only by the sequence. In a gate-level simulation
 unknown until the first reset of the reference domain ends, and the core ignores the toggle until
 the flag is seen low.
 
-The flag's synchronizer resets to 1. The toggle synchronizers reset to 0 and refill with the
-toggle's level after the core reset, so the merge follows the rising-edge output for the first six
-cycles after the core reset (x up to r0 + 5), which gives the specification's rule for marks after
-the core reset. The pulse detector is blanked by the same counter.
+The later stages of the flag's synchronizer reset to 1. Those of the toggle synchronizers reset to
+0 and refill with the toggle's level after the core reset. From cycle r0 + 1 the rising-edge output
+shows the sample of cycle r0 − 1, which the first flop took while the reset was still asserted. The
+merge follows the rising-edge output for the first six cycles after the core reset (x up to r0 + 5),
+so neither that sample nor the refill opens an event, and this gives the specification's rule for
+marks after the core reset. The pulse detector is blanked by the same counter.
 
 Edge position
 -------------
@@ -140,6 +148,11 @@ with three stages and a reset value of 1. In cycle n + 2 the detector sees the r
 taken at the start of cycle n and the falling-edge sample taken inside it, and keeps the samples of
 the two cycles before. A first high sample after four low ones is a pulse. The reset values keep a
 level that is high when the core reset ends from counting as a pulse.
+
+The rising-edge sample taken at the start of cycle r0 was taken by the unreset first flop while the
+reset was still asserted, and in cycles r0 + 4 and r0 + 5 the detector can count it as one of the
+four low samples. Both cycles are blanked, so no pulse is found with the help of a sample taken in
+reset.
 
 Stamp arithmetic
 ----------------
