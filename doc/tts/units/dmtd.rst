@@ -170,6 +170,12 @@ result                           helper    core      ``mrl_cdc_handshake``, 129 
 ``i_clk``, ``i_clk_ref``         clock     helper    sampled as data by the samplers, untimed
 ================================ ========= ========= ===================================================
 
+The first flop of every ``mrl_sync`` has no reset, so its data pin is driven by wire, and it keeps
+sampling through a reset. A reset value is taken by the later stage, which refills from the first
+flop after the reset. From the second cycle after a reset the output can therefore show a sample
+taken in the last cycle of the reset, which is a real sample of the crossing level and is read like
+any other.
+
 The fields are copied while the helper is stopped, rather than read directly. A write that disables
 the DDMTD can be followed two core cycles later by a write of new fields while the helper still runs,
 and the copy keeps those helper cycles on the old fields. The fields cannot change while the core
