@@ -342,11 +342,11 @@ Events
 ======
 
 ``i_event`` passes through a two-stage synchronizer and a rising edge detector. It is sampled at
-every clock edge, and an event is a high sample that follows a low sample. Samples taken while
-``i_rst_n`` is sampled low never count, so a level that is high at the edge at which ``i_rst_n`` is
-first sampled high is not an event, and the earliest stamp is 0. The stamp of an event is the cycle in which ``i_event`` was
-first sampled high. ``i_event`` should stay high and low for at least 2 cycles each, because a
-shorter pulse can be missed.
+every clock edge, and an event is a high sample that follows a low sample. A sample taken at an
+edge at which ``i_rst_n`` is sampled low never counts, so a level that is high at the edge at which
+``i_rst_n`` is first sampled high is not an event, and the earliest stamp is 0. The stamp of an event
+is the cycle in which ``i_event`` was first sampled high. ``i_event`` should stay high and low for
+at least 2 cycles each, because a shorter pulse can be missed.
 
 Events closer than 64 cycles are merged. An event with stamp ``s`` opens an entry. Every event with a
 stamp from ``s + 1`` to ``s + 63`` increments the entry's ``MERGED`` field (saturating at 255) and

@@ -123,8 +123,9 @@ taken while ``i_rst_n`` was low. The second flop and the previous-value flop res
 two-flop shift register that starts after reset holds the previous-value flop at 1 through cycle 1.
 The first sample that can count as low is therefore the one taken at the edge that ends the reset,
 and a level that is high at that edge is not an event. A rising edge seen at the synchronizer output
-in cycle ``d`` was first sampled high in cycle ``d - 2``, which becomes the stamp. The merge window is a 7-bit counter
-that starts in the cycle after the opening edge and closes the entry after 63 cycles. The entry is
+in cycle ``d`` was first sampled high in cycle ``d - 2``, which becomes the stamp. The merge window
+is a 7-bit counter that starts in the cycle after the opening edge and closes the entry after 63
+cycles. The entry is
 pushed to the event FIFO in ``mrl_csr`` together with any merge detected in the closing cycle.
 
 Timing
