@@ -106,6 +106,55 @@ def read_power(path, report):
     return power
 
 
+def expand_ports(netlist, report):
+    ports = {"input": [], "output": []}
+    if not netlist.is_file():
+        report.problem(f"final netlist ({netlist})")
+        return ports
+    pattern = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;")
+    for line in netlist.read_text().splitlines():
+        match = pattern.match(line)
+        if not match:
+            continue
+        direction, high, low, name = match.groups()
+        if high is None:
+            ports[direction].append(name)
+        else:
+            step = 1 if int(high) >= int(low) else -1
+            for bit in range(int(low), int(high) + step, step):
+                ports[direction].append(f"{name}[{bit}]")
+    if not ports["input"] and not ports["output"]:
+        report.problem(f"ports of the final netlist ({netlist})")
+    return ports
+
+
+def read_port_delays(sdc, report):
+    """Return the clock ports, the ports with a false path from them, and the delay kinds per port."""
+    clocks, async_inputs = set(), set()
+    delays = {"input": {}, "output": {}}
+    if not sdc.is_file():
+        report.problem(f"final constraints ({sdc})")
+        return clocks, async_inputs, delays
+    text = sdc.read_text().replace("\\\n", " ")
+    for command in text.splitlines():
+        names = re.findall(r"get_ports \{([^}]+)\}", command)
+        if command.startswith("create_clock"):
+            clocks.update(names)
+        elif command.startswith("set_false_path"):
+            source = command.split(" -to ")[0]
+            async_inputs.update(re.findall(r"get_ports \{([^}]+)\}", source))
+        elif command.startswith(("set_input_delay", "set_output_delay")):
+            direction = "input" if command.startswith("set_input") else "output"
+            kinds = {"min", "max"}
+            if " -min" in command and " -max" not in command:
+                kinds = {"min"}
+            elif " -max" in command and " -min" not in command:
+                kinds = {"max"}
+            for name in names:
+                delays[direction].setdefault(name, set()).update(kinds)
+    return clocks, async_inputs, delays
+
+
 def format_slack(values):
     if values is None:
         return "missing"
@@ -170,6 +219,20 @@ def main():
         "finish__design__instance__utilization",
     ]
     final = read_metrics(logs / "6_report.json", report, final_keys)
+
+    # Check that every port has a minimum and a maximum delay
+    results = args.work / "results" / base
+    ports = expand_ports(results / "6_final.v", report)
+    clocks, async_inputs, delays = read_port_delays(results / "6_final.sdc", report)
+    timed_ports = 0
+    bare_ports = []
+    for direction in ("input", "output"):
+        for name in ports[direction]:
+            if direction == "input" and (name in clocks or (name in async_inputs and name not in delays["input"])):
+                continue
+            timed_ports += 1
+            if delays[direction].get(name, set()) != {"min", "max"}:
+                bare_ports.append(name)
     power = read_power(reports / "6_finish.rpt", report)
 
     def shown(value, form="{}"):
@@ -187,6 +250,7 @@ def main():
         ("standard cell area (um^2)", shown(final.get("finish__design__instance__area__stdcell"), "{:.0f}")),
         ("macros", shown(final.get("finish__design__instance__count__macros"))),
         ("macro area (um^2)", shown(final.get("finish__design__instance__area__macros"), "{:.0f}")),
+        ("ports with min and max delays", f"{timed_ports - len(bare_ports)} of {timed_ports}"),
         ("utilization (%)", shown(final.get("finish__design__instance__utilization"), "{:.1%}").rstrip("%")),
     ]
     for corner in CORNERS:
@@ -206,6 +270,8 @@ def main():
         report.misses.append(f"{drc} router DRC violations")
     if antennas is not None and sum(antennas) != 0:
         report.misses.append("antenna violations after the router")
+    if bare_ports:
+        report.misses.append(f"{len(bare_ports)} ports without both delays (first {bare_ports[0]})")
 
     print("")
     if report.problems:
