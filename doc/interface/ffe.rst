@@ -174,13 +174,15 @@ Switch to track or failure
 
 The fifth sum is judged against the threshold T = ``i_cfg.power_threshold`` in the cycle of its
 commit. When ``w_0 + ... + w_4 < 5 * T * 2^16`` the handover fails: ``o_cmd`` carries ``CMD_IDLE``
-for the channel with ``tag_valid`` set and ``tag`` equal to the dumps' tag (all other fields zero),
-the outcome is ``WEAK`` and ``o_failed`` pulses one cycle later. The tag lets ``mrl_corr`` drop the
-idle when firmware has restarted the channel in the meantime, which can happen when the commit falls
-in the strobe cycle that applies a firmware ``CMD_IDLE``. The reset value of T and its derivation
-are given with ``HO_POWER_THRESHOLD`` in the handover register section. Otherwise
-``o_upd`` carries this update, ``o_init`` carries the same channel, tag and steps in the same cycle,
-the outcome is ``DONE`` and ``o_done`` pulses one cycle later:
+for the channel with ``tag_valid`` set and ``tag`` equal to the dumps' tag, the outcome is ``WEAK``
+and ``o_failed`` pulses one cycle later. The other fields of that idle command carry those of the
+command held in the start engine. They have no meaning, because ``mrl_corr`` applies a ``CMD_IDLE``
+from its operation, channel and tag alone. The tag lets ``mrl_corr`` drop the idle when firmware has
+restarted the channel in the meantime, which can happen when the commit falls in the strobe cycle
+that applies a firmware ``CMD_IDLE``. The reset value of T and its derivation are given with
+``HO_POWER_THRESHOLD`` in the handover register section. Otherwise ``o_upd`` carries this update,
+``o_init`` carries the same channel, tag and steps in the same cycle, the outcome is ``DONE`` and
+``o_done`` pulses one cycle later:
 
 ================= ===============================================================
 Field             Value

@@ -29,6 +29,17 @@ Module               Contents
 Types and constants are in ``mrl_ffe_pkg``. Multiplies by constants that have few set bits (1,023,
 16,368 and 4,100) are shifts and adds. Every other multiply goes through ``mrl_ffe_mult``.
 
+Request check
+-------------
+
+The refusal is decided in the request cycle from the ports, as the interface specification requires,
+so its logic lies between unit inputs and ``o_refusal``. The age test N − S < 2^26 therefore uses no
+64-bit subtraction. N and S are split at bit 26, and the carry of their low parts, from the held
+next index or from the strobe's index plus one, tells whether the high part of S must equal that of
+N or lie one below or one above it. This takes a 26-bit adder for each candidate of N, equality
+tests and carry-free tests of S + 2^26 against N in the high parts, and ``i_bb_valid`` picks the
+result.
+
 Start engine
 ------------
 
@@ -66,11 +77,13 @@ sum, and two more multiplies for the correction and the carrier aiding. It takes
 fifth sums that arrive together are all answered within 1,900 cycles, well inside the 1,024-sample
 (5,120-cycle) update delay.
 
-The engine takes the state and tag of its channel when it captures the dump. It reads the
-channel's three sums words while the first square runs, updates them in its own registers when the
-angle is ready, and offers the commit in one cycle. The top level keeps the commit only after the
-run tag checks of the interface specification, and the engine then writes the three words back in
-the three cycles that follow. The fifth sum ends the run, so its words are never written back.
+The engine takes the state and tag of its channel when it captures the dump. The apply index of the
+update is formed in the check step from the captured sample index, so no adder drives ``o_upd``. The
+engine reads the channel's three sums words while the first square runs, updates them in its own
+registers when the angle is ready, and offers the commit in one cycle. The top level keeps the
+commit only after the run tag checks of the interface specification, and the engine then writes the
+three words back in the three cycles that follow. The fifth sum ends the run, so its words are never
+written back.
 
 Channel contexts
 ----------------
@@ -129,10 +142,14 @@ Note these combinational paths, which the block-level timing constraints must al
 
 * ``i_ch_status``, ``i_cmd_busy``, ``i_went_idle`` and ``i_late_start`` to ``o_cmd_valid``,
   ``o_upd_valid`` and ``o_init_valid``, because a command must not leave in the cycle its channel
-  goes idle,
-* ``i_cfg``, ``i_result``, ``i_ch_status``, ``i_cmd_busy`` and ``i_went_idle`` to ``o_refusal``,
-  which decides PSLVERR in the access cycle of ``HO_REQUEST``,
-* ``i_bb_valid`` and ``i_bb_index`` to the stale check and the copied start lead.
+  goes idle, and the same ports to the ``op``, ``channel``, ``tag_valid`` and ``tag`` fields of
+  ``o_cmd``, which a weak idle sets,
+* ``i_cfg``, ``i_result``, ``i_ch_status``, ``i_cmd_busy``, ``i_went_idle``, ``i_bb_valid`` and
+  ``i_bb_index`` to ``o_refusal`` and ``o_status``, which decide PSLVERR in the access cycle of
+  ``HO_REQUEST``.
+
+A weak idle leaves every other field of ``o_cmd`` at the value of the start engine's command, so the
+run checks of a commit reach 19 command bits instead of the whole command.
 
 Accuracy
 --------

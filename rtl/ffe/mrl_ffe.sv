@@ -62,22 +62,64 @@ module mrl_ffe
   end
 
   // Request check
-  channel_t      target;
-  sample_index_t held_age;
-  sample_index_t strobe_age;
-  logic          stale;
-  logic          start_busy;
-  logic          accept;
-  ffe_refusal_e  refusal;
-  ffe_request_t  request;
+  channel_t     target;
+  logic         stale;
+  logic         start_busy;
+  logic         accept;
+  ffe_refusal_e refusal;
+  ffe_request_t request;
 
   assign target = i_cfg.channel;
-  // Compare the age from the strobe's own index against one less than the limit, to keep the
-  // increment of the next index off the path to the refusal ports
-  assign held_age = next_index_r - i_result.snap_start_index;
-  assign strobe_age = i_bb_index - i_result.snap_start_index;
-  assign stale = i_bb_valid ? strobe_age >= (sample_index_t'(1) << AGE_W) - 1'b1 && strobe_age != '1
-               : held_age >= sample_index_t'(1) << AGE_W;
+
+  // Split the age test N - S < 2^26 at bit 26, so that no 64-bit subtraction lies on the refusal
+  // path. The carry of the low parts, N - S taken modulo 2^26 from the strobe's index + 1 or from
+  // the held next index, tells how far apart the high parts must be: one, none or minus one.
+  localparam sample_index_t HIGH_ONE = sample_index_t'(1) << AGE_W;
+  localparam sample_index_t HIGH_MASK = ~(HIGH_ONE - 1'b1);
+
+  sample_index_t             snap_high;
+  sample_index_t             held_high;
+  sample_index_t             strobe_high;
+  logic          [AGE_W-1:0] snap_low_inverse;
+  // Only the carries of the low sums are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [  AGE_W:0] held_low_sum;
+  logic          [AGE_W+1:0] strobe_low_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      held_young;
+  logic                      strobe_young;
+
+  assign snap_high = i_result.snap_start_index & HIGH_MASK;
+  assign held_high = next_index_r & HIGH_MASK;
+  assign strobe_high = i_bb_index & HIGH_MASK;
+  assign snap_low_inverse = ~i_result.snap_start_index[AGE_W-1:0];
+  assign held_low_sum = {1'b0, next_index_r[AGE_W-1:0]} + {1'b0, snap_low_inverse} + 1'b1;
+  assign strobe_low_sum = {2'b0, i_bb_index[AGE_W-1:0]} + {2'b0, snap_low_inverse}
+                          + (AGE_W + 2)'(2);
+
+  always_comb begin
+    if (held_low_sum[AGE_W]) held_young = held_high == snap_high;
+    else held_young = adds_up(snap_high, HIGH_ONE, held_high);
+
+    case (strobe_low_sum[AGE_W+1:AGE_W])
+      2'd0: strobe_young = adds_up(snap_high, HIGH_ONE, strobe_high);
+      2'd1: strobe_young = strobe_high == snap_high;
+      default: strobe_young = adds_up(strobe_high, HIGH_ONE, snap_high);
+    endcase
+  end
+
+  assign stale = !(i_bb_valid ? strobe_young : held_young);
+
+  // Test a + b == sum without a carry chain. The sum fixes the carry into every bit, so each bit
+  // only has to agree with its lower neighbour.
+  function automatic logic adds_up(sample_index_t a, sample_index_t b, sample_index_t sum);
+    sample_index_t carry;
+    logic [SAMPLE_INDEX_W-2:0] carry_out;
+    carry = a ^ b ^ sum;
+    carry_out = a[SAMPLE_INDEX_W-2:0] & b[SAMPLE_INDEX_W-2:0]
+                | (a[SAMPLE_INDEX_W-2:0] ^ b[SAMPLE_INDEX_W-2:0]) & carry[SAMPLE_INDEX_W-2:0];
+    return !carry[0] && carry[SAMPLE_INDEX_W-1:1] == carry_out;
+  endfunction
 
   always_comb begin
     if (start_busy) refusal = REFUSE_START_BUSY;
@@ -162,18 +204,27 @@ module mrl_ffe
 
   assign o_mbox_sel = dump_channel;
 
-  // Commit only into the run the dump came from
-  logic commit_valid;
-  logic finish_done;
-  logic finish_weak;
+  // Commit only into the run the dump came from. The channel ports are judged for every channel and
+  // then selected, apart from the context checks, to keep them close to the command port.
+  logic                    commit_armed;
+  logic [NUM_CHANNELS-1:0] channel_current;
+  logic                    commit_valid;
+  logic                    finish_done;
+  logic                    finish_weak;
 
-  assign commit_valid = commit && context_r[commit_channel].state == FFE_ACQUIRE
-                        && context_r[commit_channel].tag == commit_tag
-                        && i_ch_status[commit_channel].tag == commit_tag
-                        && !i_went_idle[commit_channel] && !i_late_start[commit_channel];
-  assign commit_keep = commit_valid && !commit_final;
-  assign finish_done = commit_valid && commit_final && !commit_weak;
-  assign finish_weak = commit_valid && commit_final && commit_weak;
+  assign commit_armed = commit && context_r[commit_channel].state == FFE_ACQUIRE
+                        && context_r[commit_channel].tag == commit_tag;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      channel_current[c] = i_ch_status[c].tag == commit_tag && !i_went_idle[c] && !i_late_start[c];
+    end
+  end
+
+  assign commit_valid = commit_armed && |(channel_current & (NUM_CHANNELS'(1) << commit_channel));
+  assign commit_keep  = commit_valid && !commit_final;
+  assign finish_done  = commit_valid && commit_final && !commit_weak;
+  assign finish_weak  = commit_valid && commit_final && commit_weak;
 
   // Issue the start when the port and the channel slot are free and the channel is still idle
   logic start_live;
@@ -188,21 +239,19 @@ module mrl_ffe
   assign start_cancel = start_ready && (!start_live || !start_clear);
   assign start_release = start_issue || start_cancel;
 
-  // Command, update and loop start ports
+  // Command, update and loop start ports. A weak idle sets only the fields that mrl_corr acts on for
+  // CMD_IDLE, so the run checks of the commit reach a few command bits instead of all of them.
   always_comb begin
-    o_cmd_valid = 1'b0;
     o_cmd = start_cmd;
     if (finish_weak) begin
-      o_cmd_valid = 1'b1;
-      o_cmd = '0;
       o_cmd.op = CMD_IDLE;
       o_cmd.channel = commit_channel;
       o_cmd.tag_valid = 1'b1;
       o_cmd.tag = commit_tag;
-    end else if (start_issue) begin
-      o_cmd_valid = 1'b1;
     end
   end
+
+  assign o_cmd_valid = finish_weak || start_issue;
 
   always_comb begin
     o_upd = '0;

@@ -61,7 +61,7 @@ module mrl_ffe_dump
   state_e                            state_r;
   channel_t                          select_r;
   channel_t                          next_r;
-  // Only the tag, mode, length, sample index and prompt of a dump are used
+  // Only the tag, mode, length and prompt of a dump are used
   /* verilator lint_off UNUSEDSIGNAL */
   dump_t                             dump_r;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -346,6 +346,9 @@ module mrl_ffe_dump
     endcase
   end
 
+  // Sample index of the dump, then the apply index of its update
+  sample_index_t apply_index_r;
+
   // Serve one dump
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -377,6 +380,7 @@ module mrl_ffe_dump
       final_r <= 1'b0;
       weak_r <= 1'b0;
       service_count_r <= '0;
+      apply_index_r <= '0;
     end else begin
       if (state_r == S_SCAN || state_r == S_CAPTURE) service_count_r <= '0;
       else service_count_r <= service_count_r + 1'b1;
@@ -426,6 +430,7 @@ module mrl_ffe_dump
         S_CAPTURE: begin
           if (i_mbox_acquire[select_r]) begin
             dump_r <= i_mbox;
+            apply_index_r <= i_mbox.sample_index;
             context_r <= i_context;
             next_r <= select_r + 1'b1;
             state_r <= S_CHECK;
@@ -434,8 +439,10 @@ module mrl_ffe_dump
           end
         end
 
+        // Add the update delay here, which keeps its adder off the update port
         S_CHECK: begin
           rotated_r <= dump_r.ip[ACC_W-1];
+          apply_index_r <= apply_index_r + sample_index_t'(UPDATE_DELAY_SAMPLES);
           if (mult_start) state_r <= S_SQUARE_I;
           else state_r <= S_SCAN;
         end
@@ -541,7 +548,7 @@ module mrl_ffe_dump
   assign o_commit_weak = weak_r;
   assign o_carrier_step = carrier_r;
   assign o_code_step = code_r;
-  assign o_apply_index = dump_r.sample_index + sample_index_t'(UPDATE_DELAY_SAMPLES);
+  assign o_apply_index = apply_index_r;
 
 `ifndef SYNTHESIS
   // Service checks

@@ -250,11 +250,10 @@ module mrl_ffe_start
       code_phase_r <= '0;
     end else begin
       case (state_r)
+        // Follow the request port while idle, so that the accept decision drives no register enables
         S_IDLE: begin
-          if (i_start) begin
-            request_r <= i_request;
-            state_r   <= S_AID;
-          end
+          request_r <= i_request;
+          if (i_start) state_r <= S_AID;
         end
 
         S_AID: begin
