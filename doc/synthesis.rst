@@ -799,13 +799,15 @@ corrected in place, and the stale check taken from the strobe's own index.
      - −0.601 ns
 
 Before, the four failing endpoints ran from ``i_bb_index`` through the 64-bit increment of the next
-sample index and the stale check into ``o_status`` and ``o_refusal``. The check now subtracts from
-the strobe's index directly, so the increment is off that path. The same path is still the worst
-after buffering (``i_bb_index`` to ``o_status``, 0.803 ns), and three of the four endpoints under
-1.222 ns are on it. The fourth runs from the dump's sample index through the apply index adder to ``o_upd``
-(1.198 ns). The hold failures of the second run are all at the inputs of the new macro (66
-endpoints), before clock tree synthesis, as in the full design. The ``u_ffe`` row of the full
-design above is from the earlier ``make synth`` and was not run again.
+sample index and the stale check into ``o_status`` and ``o_refusal``. In the second run the check
+subtracted from the strobe's index directly, which took the increment off that path, and that path
+was still the worst after buffering (``i_bb_index`` to ``o_status``, 0.803 ns). The hold failures of
+the second run are all at the inputs of the new macro (66 endpoints), before clock tree synthesis,
+as in the full design. The ``u_ffe`` row of the full design above is from the earlier ``make synth``
+and was not run again. A later run of the same target on 3 January 2027, on the sources that split
+the stale test at bit 26, register the apply index and leave the wide fields of a weak idle to the
+start engine, gave 1.693 ns of worst setup slack after buffering, on the path from ``i_result``
+through the stale test to ``o_status``, with no endpoint under 1.222 ns and 32,224 instances.
 
 FFT unit
 --------
