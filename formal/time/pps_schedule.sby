@@ -6,7 +6,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D FORMAL_DELTA -D FORMAL_TARGET -D FORMAL_SPAN -D FORMAL_ENABLE -D FORMAL_DECISION -D FORMAL_LEMMAS_PROVEN -D FORMAL_SCHEDULE -U SYNTHESIS --top mrl_time mrl_pkg.sv mrl_time_pkg.sv mrl_sync.sv mrl_time_base.sv mrl_time_pps.sv mrl_time_event.sv mrl_time.sv
+read_slang -D FORMAL -D FORMAL_DELTA -D FORMAL_TARGET -D FORMAL_SPAN -D FORMAL_FIRE -D FORMAL_ENABLE -D FORMAL_DECISION -D FORMAL_LEMMAS_PROVEN -D FORMAL_SCHEDULE -U SYNTHESIS --top mrl_time mrl_pkg.sv mrl_time_pkg.sv mrl_sync.sv mrl_time_base.sv mrl_time_pps.sv mrl_time_event.sv mrl_time.sv
 prep -top mrl_time
 
 [files]

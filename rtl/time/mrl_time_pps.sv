@@ -57,6 +57,8 @@ module mrl_time_pps
   logic                         commit_floor_r;
   logic signed [   DELTA_W-1:0] commit_delta_r;
   logic        [  TARGET_W-1:0] commit_target_r;
+  cycle_t                       commit_horizon_r;
+  logic                         commit_fire_r;
   logic signed [   DELTA_W-1:0] commit_span_r;
   logic                         commit_apply_r;
   logic                         commit_refused_r;
@@ -97,6 +99,8 @@ module mrl_time_pps
   logic                         commit_apply_done;
   logic                         commit_defer_done;
   logic                         pps_fire;
+  cycle_t                       edge_pre_next;
+  logic                         commit_fire_next;
   logic signed [   DELTA_W-1:0] fire_span;
   cycle_t                       horizon_next;
   logic        [  TARGET_W-1:0] fire_target;
@@ -143,15 +147,17 @@ module mrl_time_pps
 
   // Judge the commit in the second access cycle on the state of the completing one
   // Only an edge in this cycle changes that state. It moves the target by the span, which was
-  // added in the first access cycle, spends the offset and starts a pulse.
-  assign target_end = pps_fire ? commit_target_r : pps_target_r;
-  assign span_end = pps_fire ? period_wide : fire_span;
-  assign interval_end = pps_fire ? fire_span : pps_interval_r;
-  assign offset_end = pps_fire ? '0 : offset_wide;
+  // added in the first access cycle, spends the offset and starts a pulse. The edge and the
+  // horizon come from flops loaded a cycle earlier, so neither the cycle counter nor the edge
+  // compare lies in front of the margin sum.
+  assign target_end = commit_fire_r ? commit_target_r : pps_target_r;
+  assign span_end = commit_fire_r ? period_wide : fire_span;
+  assign interval_end = commit_fire_r ? fire_span : pps_interval_r;
+  assign offset_end = commit_fire_r ? '0 : offset_wide;
 
   assign target_wide = $signed({2'b00, pps_target_r});
   assign target_end_wide = $signed({2'b00, target_end});
-  assign horizon_end = $signed({2'b00, horizon_next, 16'h0000});
+  assign horizon_end = $signed({2'b00, commit_horizon_r, 16'h0000});
   assign reach = target_end_wide + MARGIN_W'(commit_delta_r) - horizon_end;
   assign judge_apply = pps_en_r && target_end_wide > horizon_end && reach > 0;
 
@@ -163,7 +169,7 @@ module mrl_time_pps
   // Only such a pulse is tested, because the interval test already spaces the edge from a pulse of
   // the running schedule. The count here is one more than in the completing cycle, so a margin above
   // it puts the edge cycle of T + D after w + G + n + 1.
-  assign pulse_stale_end = pulse_stale_r && pps_out_r && pps_count_r != '0 && !pps_fire;
+  assign pulse_stale_end = pulse_stale_r && pps_out_r && pps_count_r != '0 && !commit_fire_r;
   assign reach_in_pulse = pulse_stale_end && reach <= $signed(
       {{(MARGIN_W - 48) {1'b0}}, pps_count_r, 16'h0000}
   );
@@ -192,17 +198,21 @@ module mrl_time_pps
       commit_floor_r <= 1'b0;
       commit_delta_r <= '0;
       commit_target_r <= '0;
+      commit_horizon_r <= '0;
+      commit_fire_r <= 1'b0;
       commit_span_r <= '0;
       commit_apply_r <= 1'b0;
       commit_refused_r <= 1'b0;
     end else begin
       commit_second_r <= commit_first;
       commit_third_r  <= commit_second_r;
+      commit_fire_r   <= commit_fire_next;
       if (commit_first) begin
-        commit_period_r <= is_period;
-        commit_floor_r  <= is_period && value_wide < width_guard;
-        commit_delta_r  <= stage_delta;
-        commit_target_r <= fire_target;
+        commit_period_r  <= is_period;
+        commit_floor_r   <= is_period && value_wide < width_guard;
+        commit_delta_r   <= stage_delta;
+        commit_target_r  <= fire_target;
+        commit_horizon_r <= horizon_next + 1'b1;
       end
       if (commit_second_r) begin
         commit_span_r    <= follow;
@@ -220,6 +230,14 @@ module mrl_time_pps
 
   // Fire one cycle ahead so the pulse starts on the edge cycle
   assign pps_fire = pps_en_r && pps_edge_valid_r && i_cycle == pps_edge_pre_r;
+
+  // Compare the next edge with the next cycle for the commit judge
+  // The flop equals pps_fire in both cycles that read it. It leaves out the write strobe, which is
+  // late, because no write completes in the cycle before either of them.
+  assign edge_pre_next = pps_target_r[TARGET_W-1:PPS_FRAC_W] -
+      cycle_t'(pps_target_r[PPS_FRAC_W-1:0] == '0);
+  assign commit_fire_next = pps_en_r && !pps_fire && !commit_apply_done &&
+      edge_pre_next == i_cycle + 1'b1;
 
   // Fold a deferred commit of this cycle into the next target. Both sums are formed in parallel so
   // the commit decision only selects between them.
@@ -247,8 +265,7 @@ module mrl_time_pps
       pps_edge_valid_r <= 1'b0;
       enable_blocked_r <= 1'b1;
     end else begin
-      pps_edge_pre_r <= pps_target_r[TARGET_W-1:PPS_FRAC_W] -
-          cycle_t'(pps_target_r[PPS_FRAC_W-1:0] == '0);
+      pps_edge_pre_r   <= edge_pre_next;
       pps_edge_valid_r <= !target_write;
       enable_blocked_r <= enable_blocked_next;
 
@@ -499,11 +516,21 @@ module mrl_time_pps
   end
 `endif
 
+`ifdef FORMAL_FIRE
+  // Compare the edge a cycle ahead for the judge
+  always @(posedge i_clk) begin
+    if (formal_check) begin
+      `MRL_LEMMA(!(commit_second_r || commit_third_r) || commit_fire_r == pps_fire);
+    end
+  end
+`endif
+
 `ifdef FORMAL_DECISION
   // Judge the commit in the second access cycle
   always @(posedge i_clk) begin
     if (formal_check) begin
       `MRL_LEMMA(pps_guard_r >= PPS_GUARD_MIN && pps_width_r != '0);
+      `MRL_LEMMA(!commit_second_r || !pps_en_r || commit_horizon_r == horizon_next);
       `MRL_LEMMA(!commit_third_r || commit_apply_r == rule_apply);
       `MRL_LEMMA(!commit_third_r || commit_refused_r == rule_refused);
     end
@@ -625,6 +652,13 @@ module mrl_time_pps
         commit_target_r == fire_target) && (!commit_third_r || commit_span_r == rule_follow);
   endproperty
   assert property (p_commit_sums_staged);
+
+  property p_commit_judged_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      commit_second_r || commit_third_r |-> commit_fire_r == pps_fire &&
+        (!commit_second_r || !pps_en_r || commit_horizon_r == horizon_next);
+  endproperty
+  assert property (p_commit_judged_ahead);
 
   property p_commit_decision;
     @(posedge i_clk) disable iff (!i_rst_n)
