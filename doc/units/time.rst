@@ -78,17 +78,27 @@ A period or offset commit takes two wait states, and its outcome is registered b
 completing cycle ``w``, so ``o_pready`` and ``o_pslverr`` of a commit come from flops.
 
 The first access cycle registers the change ``D``, the test of a new period against
-``(PPS_WIDTH + G) * 2^16``, and the target ``T + P + O`` that an edge in the next cycle would set.
+``(PPS_WIDTH + G) * 2^16``, the target ``T + P + O`` that an edge in the next cycle would set, and
+``w + G``, formed from the cycle counter plus two.
 
 The second access cycle judges the commit on the state of cycle ``w`` and registers the decision.
 Only an edge in that cycle can change the state before ``w``. It moves ``T`` to the target staged in
 the first access cycle, sets ``I`` to ``P + O``, spends the offset and starts a pulse. Multiplexers
 on the comparator match therefore form ``T``, ``I``, ``O``, the span ``P + O`` and the pulse count
 of cycle ``w``, and the rule of the specification is applied to them: the commit applies when
-``T > H`` and ``T + D > H``, with the horizon ``H = (w + G) * 2^16`` formed from the cycle counter
-plus one. The margin ``T + D - H`` is one three-input addition after a multiplexer. A candidate
+``T > H`` and ``T + D > H``, with the horizon ``H = (w + G) * 2^16`` taken from the register of the
+first access cycle. The margin ``T + D - H`` is one three-input addition after a multiplexer. A candidate
 that would fall below zero fails the margin test, so a large negative change is deferred rather
 than applied. The span ``P + O + D`` of cycle ``w`` is registered with the decision.
+
+The multiplexers are not driven by the comparator itself, because its 64-bit compare with the cycle
+counter would then lie in series with the margin sum. A flop holds the match one cycle early
+instead. In every cycle it compares the edge cycle minus one of the present target with the
+counter plus one, and it is cleared while PPS is disabled, in a firing cycle and in the cycle of an
+applied commit, so it equals the comparator of the next cycle. The write strobe is left out, so a
+disable written in the cycle before can leave the flop set while the comparator stays low. Only the
+second access and completing cycles of a commit read the flop, and no write completes in the cycle
+before either of them.
 
 Cycle ``w`` applies the registered decision. An applied commit adds ``D`` to ``T`` and ``I``, and a
 deferred offset commit adds ``D`` to ``O``. A deferred commit that meets an edge in cycle ``w`` is
@@ -126,9 +136,11 @@ pushed to the event FIFO in ``mrl_csr`` together with any merge detected in the 
 Timing
 ------
 
-The longest paths are the judge of the second access cycle, the sums of the next target (formed in
-parallel so the commit decision only selects between them), the registered enable refusal and the
-64-bit epoch comparators that feed ``o_epoch`` into ``mrl_corr``. The index compared by the arm check
+The longest paths inside the unit are the sums of the next target (formed in parallel so the commit
+decision only selects between them), the early comparator match and the horizon of a commit, the
+registered enable refusal, the judge of the second access cycle and the 64-bit epoch comparators
+that feed ``o_epoch`` into ``mrl_corr``. The judge starts at flops of ``mrl_time_pps`` only, so the
+cycle counter, which fans out to every part, is never on its path. The index compared by the arm check
 is kept in a register one ahead of the sample counter, so no incrementer sits in front of that
 comparison.
 
@@ -148,23 +160,24 @@ the budgets of chip ports, so paths from an input to an output have 4.887 ns.
    * - Figure
      - Value
    * - Cells, every module of ``mrl_time``
-     - 23,835
+     - 24,748
    * - Flops
-     - 1,790
+     - 1,855
    * - Cell area
-     - 0.297 mm²
+     - 0.307 mm²
    * - Worst setup slack, as mapped
-     - 0.798 ns
+     - 0.424 ns
    * - Worst setup slack after buffering
      - 1.702 ns (``i_bb_valid`` to ``o_reg_error``)
    * - Setup endpoints under 1.222 ns, as mapped
-     - 14
+     - 5
    * - Setup endpoints under 1.222 ns after buffering
      - 0
 
 The endpoints under the margin as mapped are all paths from ``i_reg_addr`` to ``o_reg_error`` or
 ``o_reg_rdata``, whose unbuffered fanout buffering removes. The worst path after buffering is the
-epoch control refusal, and no register of the commit judge is among the 20 worst endpoints.
+epoch control refusal. The 20 worst endpoints after buffering are all outputs, so no register of
+the commit judge is among them.
 
 Proof
 -----
@@ -194,15 +207,18 @@ counter and the target stay below 2^60 cycles, which is more than 400 years at 8
        cycle
    * - ``pps_stage_span``
      - 3
-     - the registered span equals ``P + O + D`` in the completing cycle
+     - the registered span equals ``P + O + D`` in the completing cycle, and the early comparator
+       match equals the comparator in the second access and completing cycles
    * - ``pps_enable_check``
      - 3
      - the registered enable refusal equals the rule whenever the port is selected while PPS is
        disabled
    * - ``pps_commit_decision``
      - 3
-     - the registered decision (applied or deferred, refused or not) equals the rule of the
-       completing cycle, and the width and guard stay legal
+     - the early comparator match equals the comparator in the second access and completing cycles,
+       the registered horizon equals ``w + G`` while PPS is enabled, the registered decision
+       (applied or deferred, refused or not) equals the rule of the completing cycle, and the width
+       and guard stay legal
    * - ``pps_schedule``
      - 3
      - while PPS is enabled, the target stays ahead of the cycle counter, the edge comparator never
@@ -257,6 +273,8 @@ Property                         Meaning
 ``p_pps_pulse_width``            the output is high in the cycle after a fire
 ``p_commit_sums_staged``         the change and the sums staged in the first access cycle equal
                                  their rules in the second and completing cycles
+``p_commit_judged_ahead``        the early comparator match equals the comparator in both cycles
+                                 that read it, and the registered horizon equals ``w + G``
 ``p_commit_decision``            the registered decision equals the rule of the completing cycle
 ``p_commit_two_waits``           a commit takes exactly two wait states
 ``p_commit_with_write``          a commit is applied exactly when the port accepts its write
