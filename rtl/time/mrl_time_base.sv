@@ -66,7 +66,8 @@ module mrl_time_base
   logic                      epoch_falls;
   logic                      epoch_close;
   logic                      epoch_take;
-  sample_index_t             next_sample;
+  logic                      first_passed;
+  logic                      oneshot_passed;
   logic                      epoch_control_refused;
 
   // Count cycles and samples
@@ -96,10 +97,13 @@ module mrl_time_base
   assign o_cycle = cycle_r;
 
   // Judge the epoch register writes
-  assign next_sample = i_bb_valid ? sample_plus_one_r : sample_r;
-  assign epoch_control_refused =
-      (i_reg_wdata[0] && !periodic_en_r && epoch_first_r < next_sample) ||
-      (i_reg_wdata[1] && !oneshot_en_r && epoch_oneshot_r < next_sample);
+  // Both indices are compared and the strobe only picks a result, because i_bb_valid arrives late
+  // and the refusal reaches o_reg_error in the same cycle.
+  assign first_passed = i_bb_valid ? epoch_first_r < sample_plus_one_r : epoch_first_r < sample_r;
+  assign oneshot_passed = i_bb_valid ? epoch_oneshot_r < sample_plus_one_r :
+      epoch_oneshot_r < sample_r;
+  assign epoch_control_refused = (i_reg_wdata[0] && !periodic_en_r && first_passed) ||
+      (i_reg_wdata[1] && !oneshot_en_r && oneshot_passed);
 
   always_comb begin
     o_refused = 1'b0;
