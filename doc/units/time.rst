@@ -148,7 +148,8 @@ The read multiplexers of the three parts end at the read data register of ``mrl_
 runs from a time register to ``o_prdata``. The refusal of a PPS commit or enable leaves a flop and
 passes only the address decode of the port and the region select of ``mrl_csr`` on its way to
 ``o_pslverr``. The epoch control refusal is still judged in the access cycle from the sample index
-and ``i_bb_valid``, as the zero wait states of that write require.
+and ``i_bb_valid``, as the zero wait states of that write require. Both candidate indices are
+compared, and ``i_bb_valid`` only selects between the results.
 
 ``make synth-unit UNIT=mrl_time`` gives these figures at the slow corner. The ports of the unit get
 the budgets of chip ports, so paths from an input to an output have 4.887 ns.
@@ -160,24 +161,24 @@ the budgets of chip ports, so paths from an input to an output have 4.887 ns.
    * - Figure
      - Value
    * - Cells, every module of ``mrl_time``
-     - 24,748
+     - 25,082
    * - Flops
      - 1,855
    * - Cell area
-     - 0.307 mm²
+     - 0.310 mm²
    * - Worst setup slack, as mapped
-     - 0.424 ns
+     - 0.423 ns
    * - Worst setup slack after buffering
-     - 1.702 ns (``i_bb_valid`` to ``o_reg_error``)
+     - 1.759 ns (``i_reg_addr`` to ``o_reg_error``)
    * - Setup endpoints under 1.222 ns, as mapped
      - 5
    * - Setup endpoints under 1.222 ns after buffering
      - 0
 
 The endpoints under the margin as mapped are all paths from ``i_reg_addr`` to ``o_reg_error`` or
-``o_reg_rdata``, whose unbuffered fanout buffering removes. The worst path after buffering is the
-epoch control refusal. The 20 worst endpoints after buffering are all outputs, so no register of
-the commit judge is among them.
+``o_reg_rdata``, whose unbuffered fanout buffering removes. The worst path after buffering runs
+from the address decode of a PPS commit to ``o_reg_error``. The 20 worst endpoints after buffering
+are all outputs, so no register of the commit judge is among them.
 
 Proof
 -----
