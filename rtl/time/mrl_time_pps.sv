@@ -99,7 +99,12 @@ module mrl_time_pps
   logic                         commit_apply_done;
   logic                         commit_defer_done;
   logic                         pps_fire;
-  cycle_t                       edge_pre_next;
+  cycle_t                       target_cycle;
+  logic                         target_fraction;
+  logic        [   CYCLE_W-2:0] carry_one;
+  logic        [   CYCLE_W-3:0] carry_two;
+  cycle_t                       cycle_plus_one;
+  cycle_t                       cycle_plus_two;
   logic                         commit_fire_next;
   logic signed [   DELTA_W-1:0] fire_span;
   cycle_t                       horizon_next;
@@ -212,7 +217,7 @@ module mrl_time_pps
         commit_floor_r   <= is_period && value_wide < width_guard;
         commit_delta_r   <= stage_delta;
         commit_target_r  <= fire_target;
-        commit_horizon_r <= horizon_next + 1'b1;
+        commit_horizon_r <= cycle_plus_two + cycle_t'(pps_guard_r);
       end
       if (commit_second_r) begin
         commit_span_r    <= follow;
@@ -231,18 +236,40 @@ module mrl_time_pps
   // Fire one cycle ahead so the pulse starts on the edge cycle
   assign pps_fire = pps_en_r && pps_edge_valid_r && i_cycle == pps_edge_pre_r;
 
+  // Mark every bit at or above the lowest set bit
+  function automatic cycle_t prefix_or(cycle_t value);
+    cycle_t prefix;
+    prefix = value;
+    for (int shift = 1; shift < CYCLE_W; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  // Add one and two to the counter through prefix networks
+  // The mapped adders ripple a constant carry through all 64 bits, which left the edge compare and
+  // the horizons short of the clock after layout. A bit flips when every bit below it is 1, which
+  // six levels of OR find.
+  assign carry_one = (CYCLE_W - 1)'(prefix_or(~i_cycle));
+  assign carry_two = (CYCLE_W - 2)'(prefix_or({1'b0, ~i_cycle[CYCLE_W-1:1]}));
+  assign cycle_plus_one = i_cycle ^ {~carry_one, 1'b1};
+  assign cycle_plus_two = {i_cycle[CYCLE_W-1:1] ^ {~carry_two, 1'b1}, i_cycle[0]};
+
   // Compare the next edge with the next cycle for the commit judge
-  // The flop equals pps_fire in both cycles that read it. It leaves out the write strobe, which is
-  // late, because no write completes in the cycle before either of them.
-  assign edge_pre_next = pps_target_r[TARGET_W-1:PPS_FRAC_W] -
-      cycle_t'(pps_target_r[PPS_FRAC_W-1:0] == '0);
+  // The edge of the next cycle is ceil(T) - 1, so it is the next cycle when the whole cycles of T
+  // equal the counter plus one with a fraction, or plus two without one. The target reaches the
+  // compares straight from its flops, and its fraction only picks a result. The flop equals
+  // pps_fire in both cycles that read it. It leaves out the write strobe, which is late, because
+  // no write completes in the cycle before either of them.
+  assign target_cycle = pps_target_r[TARGET_W-1:PPS_FRAC_W];
+  assign target_fraction = pps_target_r[PPS_FRAC_W-1:0] != '0;
   assign commit_fire_next = pps_en_r && !pps_fire && !commit_apply_done &&
-      edge_pre_next == i_cycle + 1'b1;
+      (target_fraction ? target_cycle == cycle_plus_one : target_cycle == cycle_plus_two);
 
   // Fold a deferred commit of this cycle into the next target. Both sums are formed in parallel so
   // the commit decision only selects between them.
   assign fire_span = period_wide + offset_wide;
-  assign horizon_next = i_cycle + 1'b1 + cycle_t'(pps_guard_r);
+  assign horizon_next = cycle_plus_one + cycle_t'(pps_guard_r);
   assign fire_target = pps_target_r + TARGET_W'(fire_span);
   assign fire_target_deferred = pps_target_r + TARGET_W'(commit_span_r);
   assign enable_start = i_write && i_reg_addr == ADDR_PPS_CONTROL && i_reg_wdata[0] && !pps_en_r;
@@ -265,7 +292,8 @@ module mrl_time_pps
       pps_edge_valid_r <= 1'b0;
       enable_blocked_r <= 1'b1;
     end else begin
-      pps_edge_pre_r   <= edge_pre_next;
+      pps_edge_pre_r   <= pps_target_r[TARGET_W-1:PPS_FRAC_W] -
+          cycle_t'(pps_target_r[PPS_FRAC_W-1:0] == '0);
       pps_edge_valid_r <= !target_write;
       enable_blocked_r <= enable_blocked_next;
 
@@ -327,7 +355,7 @@ module mrl_time_pps
         pps_count_r <= pps_width_r - 1'b1;
         pulse_stale_r <= 1'b0;
         pps_residual_r <= PPS_FRAC_W'(-pps_target_r[PPS_FRAC_W-1:0]);
-        pps_edge_r <= i_cycle + 1'b1;
+        pps_edge_r <= cycle_plus_one;
       end else if (pps_out_r) begin
         if (pps_count_r == '0) begin
           pps_out_r <= 1'b0;
