@@ -93,8 +93,10 @@ than applied. The span ``P + O + D`` of cycle ``w`` is registered with the decis
 
 The multiplexers are not driven by the comparator itself, because its 64-bit compare with the cycle
 counter would then lie in series with the margin sum. A flop holds the match one cycle early
-instead. In every cycle it compares the edge cycle minus one of the present target with the
-counter plus one, and it is cleared while PPS is disabled, in a firing cycle and in the cycle of an
+instead. In every cycle it compares ``ceil(T) - 1`` of the present target with the counter plus one,
+which for the whole cycles of ``T`` is the counter plus one when ``T`` has a fraction and plus two
+when it has none, so the target reaches the compares straight from its flops and the fraction only
+picks a result. The flop is cleared while PPS is disabled, in a firing cycle and in the cycle of an
 applied commit, so it equals the comparator of the next cycle. The write strobe is left out, so a
 disable written in the cycle before can leave the flop set while the comparator stays low. Only the
 second access and completing cycles of a commit read the flop, and no write completes in the cycle
@@ -140,7 +142,9 @@ The longest paths inside the unit are the sums of the next target (formed in par
 decision only selects between them), the early comparator match and the horizon of a commit, the
 registered enable refusal, the judge of the second access cycle and the 64-bit epoch comparators
 that feed ``o_epoch`` into ``mrl_corr``. The judge starts at flops of ``mrl_time_pps`` only, so the
-cycle counter, which fans out to every part, is never on its path. The index compared by the arm check
+cycle counter, which fans out to every part, is never on its path. The counter plus one and plus
+two, which the early match, the horizons and the edge stamp use, are built from prefix networks of
+six OR levels, because the mapped adders ripple a constant carry through all 64 bits. The index compared by the arm check
 is kept in a register one ahead of the sample counter, so no incrementer sits in front of that
 comparison.
 
@@ -161,23 +165,23 @@ the budgets of chip ports, so paths from an input to an output have 4.887 ns.
    * - Figure
      - Value
    * - Cells, every module of ``mrl_time``
-     - 25,082
+     - 25,496
    * - Flops
      - 1,855
    * - Cell area
-     - 0.310 mm²
+     - 0.312 mm²
    * - Worst setup slack, as mapped
-     - 0.423 ns
+     - 0.400 ns
    * - Worst setup slack after buffering
-     - 1.759 ns (``i_reg_addr`` to ``o_reg_error``)
+     - 1.465 ns (``i_reg_addr`` to ``o_reg_rdata``)
    * - Setup endpoints under 1.222 ns, as mapped
-     - 5
+     - 14
    * - Setup endpoints under 1.222 ns after buffering
      - 0
 
 The endpoints under the margin as mapped are all paths from ``i_reg_addr`` to ``o_reg_error`` or
 ``o_reg_rdata``, whose unbuffered fanout buffering removes. The worst path after buffering runs
-from the address decode of a PPS commit to ``o_reg_error``. The 20 worst endpoints after buffering
+from ``i_reg_addr`` through the address decode of ``mrl_time_pps`` to ``o_reg_rdata``. The 20 worst endpoints after buffering
 are all outputs, so no register of the commit judge is among them.
 
 Proof
