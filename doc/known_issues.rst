@@ -345,15 +345,6 @@ Weaknesses and untested paths
        (1.02 mm² before placement), against the plan's budget of about 20,000 cells. The servo's shared multiplier and sequencer (about 17,000 cells),
        the timestamp arithmetic with its extrapolation multiplies and the time-of-day counter's
        parallel carry paths are the largest parts. No area target is set by the requirements.
-   * - Timing of the core at 125 MHz
-     - Missed at the first attempt. ``make synth-tts`` gives −1.827 ns after pre-placement buffering
-       at 35 endpoints, from the second length register ``u_tod/o_second`` through the servo's range
-       test of a step in its strobe cycle and the step's normalization into ``jump_subsec_r`` and
-       ``jump_adjust_r`` of ``u_tod/u_count``. Eight more endpoints there are inside the 0.8 ns
-       margin. The range test was moved into the strobe cycle to close a case found in review (a
-       ``TOD_SECOND`` write between the servo's first test and its step). The fix is to register the
-       step strobe after its range test and to refuse ``TOD_SECOND`` writes while a servo step is
-       pending for both cycles. Every other endpoint has more than 0.8 ns.
    * - Timestamp FIFO in SRAM
      - The 16 entries of 105 bits exceed the 1,024-bit limit for flops, so they sit in five 64x22
        macros, of which 16 words are used. The macros take 196,992 um², more than the 191,000 um² of
@@ -365,10 +356,9 @@ Weaknesses and untested paths
        because OpenSTA drops such bounds between asynchronous groups. The receive toggle and
        ``i_pps_in`` are held to windows at the first flops of their synchronizers, with clock
        latency included (interface specification, Timing constraints). ``make synth-tts`` meets the
-       windows, but its clocks are ideal and it checks only their data part. No layout of the core
-       has been run, and ``make pnr`` has no configuration that reads the core's constraints. The
-       clock latencies in the windows are therefore unchecked, and with them the cycle that dates a
-       fine receive stamp and the quarter-cycle bound of pulse stamps. Two matchings are layout
+       windows, but its clocks are ideal and it checks only their data part. The layout of the core
+       (``make pnr``) reads the same constraints and checks the windows with clock latency, see the
+       layout row of this table. Two matchings are layout
        requirements that no constraint checks. The delays of ``i_clk`` and ``i_clk_ref`` to the
        DDMTD's sampling flops are false paths, and every fine receive stamp (within 1 ns) depends on
        them. The quarter-cycle bound of pulse stamps needs equal offsets of ``i_pps_in`` at its two

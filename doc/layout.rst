@@ -1,34 +1,80 @@
 Layout
 ======
 
-The layout runs the stock OpenROAD flow on IHP SG13G2, platform ``ihp-sg13g2``, one unit at a time
-or on the whole design. Every unit is laid out alone with its own ports as the block boundary, and
-the whole design (``UNIT=mrl_top``) from the top file list. All runs share one configuration
-(``syn/pnr/config.mk``) and the synthesis constraints (``syn/constraint.sdc``). Only the top module
-name and the file list change with the unit. A run of the whole design takes hours on 2 cores
-(about 31 minutes of synthesis, 22 minutes of floorplan and 1 h 45 min of global placement in the
-one run made so far), so you should start it in the background.
+The layout runs the stock OpenROAD flow on IHP SG13G2, platform ``ihp-sg13g2``. The baseband is
+far past 40,000 cells (460,243 in ``make synth``), so it is laid out unit by unit, with each unit's
+own ports as the block boundary. The time-transfer core ``mrl_tts`` is laid out whole. You run
+every layout with::
 
-Running a unit
---------------
+   make pnr
 
-You name the unit with ``UNIT``::
+The target lays out the units below and prints each unit's report and then one line per unit. It
+exits with 0 only when every unit meets every target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Unit
+     - Size laid out
+     - Notes
+   * - ``mrl_acq``
+     - whole
+     - With both 2,048-point transforms and the cross-correlation check, about 205,000 cells.
+   * - ``mrl_tts``
+     - whole
+     - The time-transfer core, with its own configuration and constraints (see below).
+   * - ``mrl_corr``
+     - reduced, 4 channels on 2 lanes
+     - The size of the correlator's small testbench (``NUM_CHANNELS_P = 4``,
+       ``NUM_LANES_P = 2``), about 41,000 cells. Every lane, channel and slot structure of the full
+       size is there, with half the lanes and two slots per lane instead of four.
+   * - ``mrl_loop``
+     - whole
+     - About 42,000 cells with the channel state macro.
+   * - ``mrl_ffe``
+     - whole
+     -
+   * - ``mrl_time``
+     - whole
+     -
+   * - ``mrl_csr``
+     - whole
+     - With the event FIFO macro.
+   * - ``mrl_fe``
+     - whole
+     - With the two snapshot macros.
+
+``mrl_top`` itself holds no logic of its own, only the unit instances, so the units cover every cell
+of the baseband. The transforms of ``mrl_acq`` are laid out inside it and not again alone.
+
+Running the layouts
+-------------------
+
+``make pnr`` runs several units at once. By default it runs half as many units as ``nproc`` reports
+cores, at most four, and gives each run an equal share of the cores. You can set both figures::
+
+   make pnr PNR_JOBS=2 PNR_CORES=4
+   make pnr PNR_UNITS="mrl_fe mrl_time"
+
+You lay out one unit alone with ``UNIT``, which uses all cores unless you set ``NUM_CORES``::
 
    make pnr UNIT=mrl_fe
    make pnr UNIT=mrl_time NUM_CORES=2
 
-``NUM_CORES`` defaults to the output of ``nproc``. On a shared machine you should set it lower. The
-run takes place in ``build/pnr/<unit>``, outside the sources, and ``scripts/pnr.sh`` calls the flow
-once per stage (``synth``, ``floorplan``, ``place``, ``cts``, ``grt``, ``route``, ``finish``). It
-prints a line when each stage starts and ends, stops at the first stage that fails, and then prints
-the report of ``scripts/pnr_report.py`` for whatever the stages left behind. The flow log is
-``build/pnr/<unit>/flow.log``, and the flow's own logs, reports and results are under
-``logs``, ``reports`` and ``results`` in the same folder.
+Each run takes place in ``build/pnr/<unit>``, outside the sources, and ``scripts/pnr.sh`` calls the
+flow once per stage (``synth``, ``floorplan``, ``place``, ``cts``, ``grt``, ``route``, ``finish``).
+It prints a line when each stage starts and ends, stops at the first stage that fails, and then
+prints the report of ``scripts/pnr_report.py`` for whatever the stages left behind. The flow log is
+``build/pnr/<unit>/flow.log``. With several units, ``scripts/pnr_all.sh`` writes each unit's output
+to ``build/pnr/<unit>.log`` and the closing lines to ``build/pnr/summary.txt``.
 
 The flow skips a stage whose results are newer than its inputs. It does not track the configuration
 files, so you must delete ``build/pnr/<unit>`` after you change any file in ``syn/``.
 
-The target is not part of CI. It exits with 0 only when every target below is met.
+The target is not part of CI. The detailed router's pin access is slow on this platform (27 minutes
+for ``mrl_loop`` before global route and again before detailed routing, on two cores of a loaded
+machine), so a unit of 40,000 cells takes several hours.
 
 File list
 ---------
@@ -37,15 +83,15 @@ A unit with its own file list (``rtl/<folder>/<unit>.f``, for example ``rtl/fe/m
 built from that list. A unit without one (``mrl_time``, ``mrl_csr``) is built from the lines of
 ``rtl/mrl_top.f`` that name a package (``*_pkg.sv``), a module in ``rtl/common/`` or a file in the
 unit's own folder. The folder is the unit name without its ``mrl_`` prefix. Modules that the unit
-does not instantiate are dropped by the front end. The whole design (``UNIT=mrl_top``) is built
-from all of ``rtl/mrl_top.f``. The rule lives in ``syn/unit_files.mk``, which ``make synth-unit``
-shares.
+does not instantiate are dropped by the front end. The rule lives in ``syn/unit_files.mk``, which
+``make synth-unit`` shares. ``mrl_tts`` is built from ``rtl/mrl_tts.f``.
 
 Configuration
 -------------
 
-``syn/pnr/config.mk`` includes ``syn/config.mk``, so synthesis and layout cannot drift apart, and
-then sets what differs.
+``syn/pnr/config.mk`` includes the synthesis configuration of the unit's block, so synthesis and
+layout cannot drift apart: ``syn/config.mk`` for a baseband unit and ``syn/tts/config.mk`` for the
+core. It then sets what differs.
 
 .. list-table::
    :header-rows: 1
@@ -67,31 +113,70 @@ then sets what differs.
    * - ``CORNERS``
      - ``slow fast``
      - 1.08 V at 125 °C and 1.32 V at −40 °C (−55 °C for the macros).
-   * - ``HOLD_SLACK_MARGIN``
-     - 0.2 ns
-     - Taken from synthesis. Hold is repaired with this margin after clock tree synthesis and
-       global route.
    * - ``CORE_UTILIZATION``, ``PLACE_DENSITY``
      - 40 %, 0.6
      - Taken from synthesis. The macros count toward the utilization.
+   * - ``HOLD_SLACK_MARGIN``
+     - 0.2 ns
+     - Taken from synthesis. Used by the hold repair of clock tree synthesis and the first repair
+       after global route.
+   * - ``MRL_ROUTE_HOLD_MARGIN``
+     - 0.45 ns
+     - The second hold repair after global route, see below.
+   * - ``SETUP_SLACK_MARGIN``
+     - 0.3 ns
+     - Setup is repaired to 0.3 ns of slack from the floorplan on, because the extracted parasitics
+       of the routed design cost some of the slack that the estimates show.
    * - ``CORE_MARGIN``
      - 20 µm
      - The power ring needs a core that lies 20 µm inside the die.
    * - ``DESIGN_NAME``, ``VERILOG_FILES``
      - from ``UNIT``
      - See the file list above.
+   * - ``VERILOG_TOP_PARAMS``
+     - ``mrl_corr`` only
+     - The reduced size of the correlator.
+   * - ``SDC_FILE``
+     - per block
+     - ``syn/constraint.sdc`` for a baseband unit, ``syn/tts/constraint.sdc`` for the core.
    * - ``PDN_TCL``
      - ``syn/pnr/pdn.tcl``
      - The platform grid plus the SRAM supplies, see below.
    * - ``PRE_IO_PLACEMENT_TCL``
      - ``syn/pnr/io_exclude.tcl``
      - Keeps pins off the die edges behind a macro, see below.
+   * - ``POST_GLOBAL_ROUTE_TCL``
+     - ``syn/pnr/grt_repair.tcl``
+     - The second hold repair and the antenna margin, see below.
    * - ``POST_*_TCL``
      - ``syn/pnr/corner_slack.tcl``
      - Writes the slack of each corner after floorplan, detailed placement, clock tree synthesis,
        global route and the final report.
 
-No flow limit is changed. ``SYNTH_MEMORY_MAX_BITS`` keeps the flow's default.
+No flow limit is changed. ``SYNTH_MEMORY_MAX_BITS`` keeps the flow's default. The margins only
+make the repair steps leave more slack than the final checks ask for, and the final checks are
+those of the constraints.
+
+Repair after global route
+-------------------------
+
+The SRAM macros ask for a long hold time at the slow corner (about 0.7 ns at the address pins of the
+512x64 and 2048x64 macros), and it rises steeply as the data slew falls. The global route estimate
+gives longer wires and slower slews at these pins than the extracted routing. In the first layout of
+``mrl_fe`` the address pins had 0.212 ns of hold slack after global route, repaired to the 0.2 ns
+margin, and missed hold by 0.122 ns in the final timing. The load of one address buffer was
+0.129 pF in the estimate and 0.076 pF after extraction.
+
+``syn/pnr/grt_repair.tcl`` therefore repairs hold a second time after the flow's own repair, to
+0.45 ns (``MRL_ROUTE_HOLD_MARGIN``), and lets the repair add buffers up to 60 % of the cell count.
+The flow's own call stops with an error at 20 %, which a margin of 0.4 ns already exceeded in
+``mrl_fe`` at clock tree synthesis, so clock tree synthesis keeps the synthesis margin of 0.2 ns.
+The repair does not trade setup for hold.
+
+The same hook repairs antennas again with a 30 % margin on the ratios. Global route found no
+antenna violation in the first ``mrl_fe`` layout, and the detailed router then found 17, 2 and 1
+in three rounds of its own loop, each of which repeats pin access and routing (2,127 s of the
+4,056 s of detailed routing).
 
 Power grid
 ----------
@@ -118,15 +203,21 @@ widths (120 µm) of an edge, it excludes that edge along the macro's extent plus
 Constraints
 -----------
 
-The unit is timed with ``syn/constraint.sdc`` exactly as the top is. The clock is 12.219 ns
+A baseband unit is timed with ``syn/constraint.sdc`` exactly as the top is. The clock is 12.219 ns
 (81.84 MHz) on ``i_clk``. Every input except ``i_event`` has a maximum and a minimum input delay,
 and every output has a maximum and a minimum output delay. The values are given in the Synthesis
 and timing document (Constraints). The false path from the asynchronous ``i_event`` is only set
 where the unit has that port (``mrl_time`` and the top).
 
 Note that a unit port is given the same budget as a top-level port. The path usually continues
-inside a neighbouring unit, so a miss at a unit boundary must be read together with the logic on
-the other side.
+inside a neighbouring unit, so a unit input-to-output path has only 4.887 ns, and a miss at a unit
+boundary must be read together with the logic on the other side.
+
+``mrl_tts`` is timed with ``syn/tts/constraint.sdc``: the three clocks at 125 MHz, the crossing
+bounds, the port budgets and the stamp windows of the interface specification (Timing
+constraints). The windows are set as maximum and minimum delays that include clock latency, so
+from clock tree synthesis on they show in the setup and hold slack of the core, and the hold repair
+adds the delay that matches the input paths to the clock latency of their first flops.
 
 Report
 ------
@@ -151,6 +242,9 @@ of each stage, the setup and hold slack per corner after each stage, and the fin
        from the check after the last router pass
    * - Die, core, cell and macro area, utilization
      - ``logs/.../6_report.json``
+   * - Ports with a minimum and a maximum delay
+     - ``results/.../6_final.sdc`` against the ports of ``results/.../6_final.v``. Clock ports and
+       inputs with a false path and no input delay (``i_event``) are left out.
    * - Power per corner
      - the ``report_power`` sections of ``reports/.../6_finish.rpt``
 
@@ -161,297 +255,6 @@ propagated from clock tree synthesis on.
 
 The script exits with 1 when any stage did not finish or any section is missing or cannot be
 parsed, and with 2 when every section is there but a target is missed. The targets are every net
-routed, no router DRC violation, no antenna violation, and no negative setup or hold slack at either
-corner after the final stage.
-
-Results
--------
-
-The runs below were made with ``make pnr UNIT=<unit> NUM_CORES=2`` on 20 December 2026 between
-13:00 and 14:30 UTC, on the sources of that day, with up to three units running at once on a
-machine shared with other jobs (load average 10 to 30 on 8 cores). Wall times are therefore long.
-The ``mrl_csr`` run was stopped during placement when the
-pin hook was added and was resumed from placement, so its synthesis (145 s) and floorplan (405 s)
-times come from the first call. The ``mrl_csr`` run was stopped during detailed routing at 14:29
-for lack of time. ``mrl_time`` and ``mrl_ffe`` were laid out again on the sources that synthesis reads in this release
-(section Runs of this release).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 12 10 22 42
-
-   * - Unit
-     - Cells
-     - Macros
-     - Last stage finished
-     - Outcome
-   * - ``mrl_fe``
-     - 4,450
-     - 2
-     - finish
-     - Routed with no DRC or antenna violation (41 diodes). Setup missed at the slow corner on the
-       64 ``o_snap_rd_data`` outputs, and hold missed by 0.010 ns at two macro address pins at the
-       slow corner. 5,101 cells after the final stage, 41.1 % utilization, die 1,355.66 µm square,
-       3.150 mW at the slow corner and 5.190 mW at the fast corner.
-   * - ``mrl_csr``
-     - 19,573
-     - 1
-     - grt
-     - Setup missed at the slow corner at 9 endpoints from ``i_paddr`` to ``o_prdata``. No antenna
-       violation after global route. Detailed routing was stopped in its first pass with 9,923
-       violations at 40 % of the pass.
-
-Cells are the standard cells after floorplan, with tap cells and the buffers of the floorplan repair.
-``mrl_fe`` holds the 2048x64 and 512x64 single-port macros of the snapshot, and ``mrl_csr`` holds a
-256x32 dual-port macro.
-
-Worst setup and hold slack in ns after each stage:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 12 14 14 14 14
-
-   * - Unit
-     - Stage
-     - Setup, slow
-     - Setup, fast
-     - Hold, slow
-     - Hold, fast
-   * - ``mrl_fe``
-     - floorplan
-     - −0.622
-     - 4.604
-     - −0.686
-     - −0.255
-   * - ``mrl_fe``
-     - place
-     - −1.342
-     - 4.507
-     - −0.451
-     - −0.160
-   * - ``mrl_fe``
-     - cts
-     - −1.952
-     - 4.251
-     - 0.276
-     - 0.202
-   * - ``mrl_fe``
-     - grt
-     - −1.949
-     - 4.197
-     - 0.314
-     - 0.202
-   * - ``mrl_fe``
-     - final
-     - −1.715
-     - 4.282
-     - −0.010
-     - 0.007
-   * - ``mrl_csr``
-     - floorplan
-     - 2.214
-     - 3.768
-     - −0.500
-     - −0.195
-   * - ``mrl_csr``
-     - place
-     - −1.184
-     - 2.323
-     - −0.067
-     - −0.031
-   * - ``mrl_csr``
-     - cts
-     - −0.079
-     - 2.564
-     - 0.230
-     - 0.200
-   * - ``mrl_csr``
-     - grt
-     - −0.189
-     - 2.451
-     - 0.249
-     - 0.201
-
-Stage wall times in seconds:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 12 12 12 12 12 12 12
-
-   * - Unit
-     - synth
-     - floorplan
-     - place
-     - cts
-     - grt
-     - route
-     - finish
-   * - ``mrl_fe``
-     - 34
-     - 30
-     - 200
-     - 20
-     - 320
-     - 1593
-     - 177
-   * - ``mrl_csr``
-     - 145
-     - 405
-     - 360
-     - 112
-     - 1175
-     - 1318 (stopped)
-     - not run
-
-The floorplan figures come before any buffering of the reset and other high-fanout nets, and hold
-is only repaired during clock tree synthesis, so negative slack before that stage is expected.
-The setup misses that remain after clock tree synthesis are listed as known issues. Every one lies
-on a path from a unit input or a macro output to a unit output, where the port budgets leave
-4.887 ns or less.
-
-Later runs
-----------
-
-Four more runs were made on 20 December 2026 after the table above, each with ``NUM_CORES=2``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 30 56
-
-   * - Unit
-     - Sources
-     - Outcome
-   * - ``mrl_fe``
-     - with the snapshot read data register
-     - Routed with no DRC or antenna violation. Setup met at both corners (1.857 ns slow, 4.296 ns
-       fast). Hold missed by 0.122 ns at the slow corner (total −0.827 ns, at an address pin of the
-       512x64 macro) and by 0.017 ns at the fast corner. 5,660 cells, 41.1 % utilization, 3.870 mW
-       slow and 6.290 mW fast.
-   * - ``mrl_top``
-     - the whole design before the last area cuts (563,766 cells, 30 macros)
-     - Synthesis 1,859 s, floorplan 1,301 s, die 5.64 mm square. After the floorplan setup −0.023 ns
-       slow and 3.669 ns fast, hold −0.728 ns slow and −0.273 ns fast. Placement took about
-       2 h 30 min. After placement setup −5.737 ns slow (total −3,059 ns) and 0.458 ns fast, hold
-       −0.354 ns slow and −0.118 ns fast. Clock tree synthesis was running when this was written.
-   * - ``mrl_loop``
-     - shipped
-     - Placement 462 s, clock tree 148 s, global route 1,020 s, die 1.44 mm square. After global
-       route setup 0.035 ns slow and 2.943 ns fast, hold 0.501 ns slow and 0.143 ns fast. Detailed
-       routing was running when this was written.
-   * - ``mrl_fft``
-     - shipped
-     - Placement 492 s, clock tree 137 s, die 1.92 mm square. After clock tree synthesis setup
-       1.700 ns slow and 5.904 ns fast, hold 0.223 ns slow and 0.200 ns fast. Global route was
-       running when this was written.
-
-Runs of this release
---------------------
-
-``mrl_time`` and ``mrl_ffe`` were laid out again on the sources that synthesis reads in this release, with
-``make pnr UNIT=<unit> NUM_CORES=2``, started on 21 December 2026 at 12:34 UTC (``mrl_ffe``) and
-12:36 UTC (``mrl_time``), each pinned to two cores of a machine shared with other jobs at a load
-average of about 8. Both used the shared configuration and constraints. Detailed routing was still
-in its second optimization pass for both units when these figures were written, with 18,849
-violations left in ``mrl_time`` and 17,144 in ``mrl_ffe``, so no DRC, antenna or final timing figure
-exists.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 12 10 22 42
-
-   * - Unit
-     - Cells
-     - Macros
-     - Last stage finished
-     - Outcome
-   * - ``mrl_time``
-     - 25,622
-     - 0
-     - grt
-     - Setup missed at the slow corner at 2 endpoints after global route, by 0.142 ns at
-       ``u_pps/commit_refused_r`` (total −0.146 ns) and by less than 0.005 ns at
-       ``u_pps/commit_apply_r``. Both paths start at the cycle counter ``u_base/o_cycle`` and run
-       through the edge compare of the running schedule into the registered commit judge. Hold met
-       at both corners. 25,336 cells after global route, 42.2 % utilization, die 902 µm square.
-   * - ``mrl_ffe``
-     - 33,197
-     - 1
-     - grt
-     - Setup missed at the slow corner at 12 endpoints after global route, by up to 0.291 ns (total
-       −1.531 ns), all outputs reached from unit inputs (worst ``i_result`` to ``o_refusal`` and
-       ``o_status``, then ``o_upd`` and ``o_cmd``), where the chip-port budgets leave 4.887 ns.
-       Hold met at both corners. 34,826 cells after global route, 44.7 % utilization, die 1,088 µm
-       square with the 64x64 macro of the working sums.
-
-Worst setup and hold slack in ns after each stage:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 12 14 14 14 14
-
-   * - Unit
-     - Stage
-     - Setup, slow
-     - Setup, fast
-     - Hold, slow
-     - Hold, fast
-   * - ``mrl_time``
-     - floorplan
-     - 0.798
-     - 3.159
-     - 0.075
-     - −0.082
-   * - ``mrl_time``
-     - place
-     - −0.681
-     - 2.582
-     - 0.193
-     - −0.032
-   * - ``mrl_time``
-     - cts
-     - −0.076
-     - 2.860
-     - 0.362
-     - 0.200
-   * - ``mrl_time``
-     - grt
-     - −0.142
-     - 2.875
-     - 0.374
-     - 0.207
-   * - ``mrl_ffe``
-     - floorplan
-     - 0.977
-     - 3.270
-     - −0.601
-     - −0.220
-   * - ``mrl_ffe``
-     - place
-     - −0.767
-     - 2.535
-     - −0.135
-     - −0.031
-   * - ``mrl_ffe``
-     - cts
-     - 0.003
-     - 2.803
-     - 0.235
-     - 0.200
-   * - ``mrl_ffe``
-     - grt
-     - −0.291
-     - 2.701
-     - 0.270
-     - 0.198
-
-The stages took 123 s of synthesis, 34 s of floorplan, 339 s of placement, 76 s of clock tree
-synthesis and 912 s of global route for ``mrl_time``, and 127 s, 70 s, 379 s, 149 s and 1,223 s
-for ``mrl_ffe``. The failing endpoints were read from the global route database with
-``report_checks`` at the slow corner.
-
-What was not run
-----------------
-
-``mrl_corr`` and ``mrl_acq`` were not laid out alone, ``mrl_loop``, ``mrl_fft``, ``mrl_time`` and
-``mrl_ffe`` were not routed to the end, and the whole design has no clock tree or routed timing. KLayout DRC and LVS, the gate-level test of the netlist, and the reset
-check of the netlist in Icarus were not run on any unit.
+routed (the router stops otherwise), no router DRC violation, no antenna violation, no negative
+setup or hold slack at either corner after the final stage, and a minimum and a maximum delay on
+every port.

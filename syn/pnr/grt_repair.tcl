@@ -5,10 +5,10 @@
 # gives longer wires and slower slews than the extracted routing, so a macro pin repaired to the
 # flow's margin misses hold after routing (by 0.122 ns in the first layout of mrl_fe). The flow's
 # own repair stops at a fifth of the cell count in buffers, which units with wide macro and port
-# interfaces exceed, so this call allows more.
+# interfaces exceed, so this call allows more. It keeps the setup margin of the flow's repair.
 global_route -start_incremental
-repair_timing -hold -hold_margin $::env(MRL_ROUTE_HOLD_MARGIN) -max_buffer_percent 60 \
-  -match_cell_footprint -verbose
+repair_timing -hold -hold_margin $::env(MRL_ROUTE_HOLD_MARGIN) \
+  -setup_margin $::env(SETUP_SLACK_MARGIN) -max_buffer_percent 60 -match_cell_footprint -verbose
 detailed_placement
 check_placement -verbose
 global_route -end_incremental
