@@ -9,6 +9,12 @@
 global_route -start_incremental
 repair_timing -hold -hold_margin $::env(MRL_ROUTE_HOLD_MARGIN) \
   -setup_margin $::env(SETUP_SLACK_MARGIN) -max_buffer_percent 60 -match_cell_footprint -verbose
+
+# Repair what is left to zero slack, with no margin on either side
+# The stamp windows of the time-transfer core are narrower than the hold and setup margins together,
+# and the call above leaves an endpoint alone when it cannot reach both margins.
+repair_timing -hold -hold_margin 0 -setup_margin 0 -max_buffer_percent 60 -match_cell_footprint \
+  -verbose
 detailed_placement
 check_placement -verbose
 global_route -end_incremental
