@@ -1,6 +1,7 @@
 // Register driver and result monitor
 
-// Register port driven as mrl_tts_csr drives it: one strobe cycle, then at least one idle cycle
+// Register port driven as mrl_tts_csr drives it: a setup cycle, one strobe cycle, then at least one
+// idle cycle
 class DmtdRegs;
   local virtual tts_dmtd_if vif;
 
@@ -16,6 +17,13 @@ class DmtdRegs;
                output bit refused);
     @(posedge vif.clk);
     #0.1;
+    vif.reg_setup.write = is_write;
+    vif.reg_setup.read  = !is_write;
+    vif.reg_setup.addr  = addr;
+    vif.reg_setup.wdata = wdata;
+    @(posedge vif.clk);
+    #0.1;
+    vif.reg_setup = '0;
     vif.reg_req.write = is_write;
     vif.reg_req.read  = !is_write;
     vif.reg_req.addr  = addr;

@@ -10,7 +10,8 @@ interface tts_dmtd_if;
   logic                    rst_n = 1'b0;
   logic                    dmtd_rst_n = 1'b0;
 
-  // Register port and results
+  // Register port, its setup phase and results
+  tts_reg_req_t            reg_setup = '0;
   tts_reg_req_t            reg_req = '0;
   tts_reg_rsp_t            reg_rsp;
   logic                    result_valid;

@@ -15,6 +15,7 @@ module tts_dmtd_tb;
       .i_dmtd_rst_n  (bus.dmtd_rst_n),
       .i_clk_ref     (bus.clk_ref),
       .i_reg         (bus.reg_req),
+      .i_setup       (bus.reg_setup),
       .o_rsp         (bus.reg_rsp),
       .o_result_valid(bus.result_valid),
       .o_result      (bus.result),

@@ -54,6 +54,7 @@ class ServoBench;
   task tick();
     tts_reg_rsp_t expected;
     vif.rst_n = in.rst_n;
+    vif.reg_setup = in.setup;
     vif.reg_req = in.req;
     vif.dmtd_valid = in.dmtd_valid;
     vif.dmtd_result = in.dmtd_result;
@@ -88,6 +89,7 @@ class ServoBench;
     cycle++;
     compare_outputs();
 
+    in.setup = '0;
     in.req = '0;
     in.dmtd_valid = 0;
     in.pulse_valid = 0;
@@ -165,18 +167,18 @@ class ServoBench;
     in.rst_n = 1;
   endtask
 
-  // Register port, driven as the APB slave drives it: one access cycle, then a setup cycle
+  // Register port, driven as the APB slave drives it: a setup cycle, then one access cycle
   task access (bit write, bit [11:0] addr, bit [31:0] data, output bit refused,
                output bit [31:0] rdata);
-    in.req.write = write;
-    in.req.read  = !write;
-    in.req.addr  = addr;
-    in.req.wdata = write ? data : 32'(rng.next64());
-    last_access  = cycle;
+    tts_reg_req_t request;
+    request = '{write: write, read: !write, addr: addr, wdata: write ? data : 32'(rng.next64())};
+    in.setup = request;
+    tick();
+    in.req = request;
+    last_access = cycle;
     tick();
     refused = last_rsp.refused;
     rdata   = last_rsp.rdata;
-    tick();
   endtask
 
   task write_reg(bit [11:0] addr, bit [31:0] data);

@@ -63,6 +63,7 @@ package servo_bench_pkg;
   // Inputs of one cycle
   typedef struct {
     bit               rst_n;
+    tts_reg_req_t     setup;
     tts_reg_req_t     req;
     bit               dmtd_valid;
     tts_dmtd_result_t dmtd_result;

@@ -6,6 +6,7 @@ interface servo_if
     input logic clk
 );
   logic                            rst_n;
+  tts_reg_req_t                    reg_setup;
   tts_reg_req_t                    reg_req;
   tts_reg_rsp_t                    reg_rsp;
   logic                            dmtd_valid;

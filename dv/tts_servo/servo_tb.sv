@@ -16,6 +16,7 @@ module servo_tb;
       .i_clk              (clk),
       .i_rst_n            (bus.rst_n),
       .i_reg              (bus.reg_req),
+      .i_setup            (bus.reg_setup),
       .o_rsp              (bus.reg_rsp),
       .i_dmtd_valid       (bus.dmtd_valid),
       .i_dmtd_result      (bus.dmtd_result),

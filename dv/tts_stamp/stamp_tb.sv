@@ -29,6 +29,7 @@ module stamp_tb;
   logic tx_mark = 1'b0;
   logic rx_mark = 1'b0;
   logic pps_in = 1'b0;
+  tts_reg_req_t reg_setup = '0;
   tts_reg_req_t reg_req = '0;
   tts_reg_rsp_t reg_rsp;
   tts_time_t time_now = '0;
@@ -54,6 +55,7 @@ module stamp_tb;
       .i_rx_mark     (rx_mark),
       .i_pps_in      (pps_in),
       .i_reg         (reg_req),
+      .i_setup       (reg_setup),
       .o_rsp         (reg_rsp),
       .i_time        (time_now),
       .i_addend      (addend_now),
@@ -258,6 +260,15 @@ module stamp_tb;
       pulse_delay = 0;
       pulse_corr = 0;
       deliveries = 0;
+      // Hold the setup phase of the release write through the reset
+      if (enable_at_release != 3'b000) begin
+        reg_setup <= '{
+            write: 1'b1,
+            read: 1'b0,
+            addr: TS_CTRL,
+            wdata: 32'h100 | 32'(enable_at_release)
+        };
+      end
     end else if (in_reset && reset_left > 0) begin
       reset_left--;
       if (reset_left == 0) begin
@@ -271,6 +282,7 @@ module stamp_tb;
               addr: TS_CTRL,
               wdata: 32'h100 | 32'(enable_at_release)
           };
+          reg_setup <= '0;
           enable = enable_at_release;
           release_write = 1'b1;
         end
@@ -652,16 +664,21 @@ module stamp_tb;
   // Leave the port idle after the last access
   task automatic bus_unlock();
     @(posedge clk);
+    reg_setup <= '0;
     reg_req <= '0;
     bus_busy = 1'b0;
   endtask
 
-  // Present one access for one cycle and take the answer in the middle of the cycle. Accesses
-  // inside one lock follow each other without idle cycles.
+  // Present the setup phase for one cycle, then the access for one cycle, and take the answer in
+  // the middle of the access cycle. Accesses inside one lock follow each other without idle cycles.
   task automatic reg_access(bit write, logic [REG_ADDR_W-1:0] addr, logic [31:0] wdata,
                             output logic [31:0] rdata, output bit refused);
     @(posedge clk);
-    reg_req <= '{write: write, read: !write, addr: addr, wdata: wdata};
+    reg_req   <= '0;
+    reg_setup <= '{write: write, read: !write, addr: addr, wdata: wdata};
+    @(posedge clk);
+    reg_setup <= '0;
+    reg_req   <= '{write: write, read: !write, addr: addr, wdata: wdata};
     @(negedge clk);
     rdata   = reg_rsp.rdata;
     refused = reg_rsp.refused;

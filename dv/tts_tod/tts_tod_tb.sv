@@ -32,6 +32,8 @@ module tts_tod_tb;
   logic         [     IRQ_W-1:0] irq_events;
   tts_reg_req_t                  reg_tod;
   tts_reg_req_t                  reg_stub          [3];
+  tts_reg_req_t                  setup_tod;
+  tts_reg_req_t                  setup_stub        [3];
   tts_reg_rsp_t                  rsp_tod;
   tts_reg_rsp_t                  rsp_stub          [3];
   tts_time_t                     tod_time;
@@ -49,34 +51,39 @@ module tts_tod_tb;
   logic                          irq_slew_done;
 
   mrl_tts_csr u_csr (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_psel      (psel),
-      .i_penable   (penable),
-      .i_pwrite    (pwrite),
-      .i_paddr     (paddr),
-      .i_pwdata    (pwdata),
-      .i_pstrb     (pstrb),
-      .i_pprot     (3'b000),
-      .o_prdata    (prdata),
-      .o_pready    (pready),
-      .o_pslverr   (pslverr),
-      .o_irq       (irq),
-      .o_reg_tod   (reg_tod),
-      .o_reg_stamp (reg_stub[0]),
-      .o_reg_servo (reg_stub[1]),
-      .o_reg_dmtd  (reg_stub[2]),
-      .i_rsp_tod   (rsp_tod),
-      .i_rsp_stamp (rsp_stub[0]),
-      .i_rsp_servo (rsp_stub[1]),
-      .i_rsp_dmtd  (rsp_stub[2]),
-      .i_irq_events(irq_events)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_psel       (psel),
+      .i_penable    (penable),
+      .i_pwrite     (pwrite),
+      .i_paddr      (paddr),
+      .i_pwdata     (pwdata),
+      .i_pstrb      (pstrb),
+      .i_pprot      (3'b000),
+      .o_prdata     (prdata),
+      .o_pready     (pready),
+      .o_pslverr    (pslverr),
+      .o_irq        (irq),
+      .o_reg_tod    (reg_tod),
+      .o_reg_stamp  (reg_stub[0]),
+      .o_reg_servo  (reg_stub[1]),
+      .o_reg_dmtd   (reg_stub[2]),
+      .o_setup_tod  (setup_tod),
+      .o_setup_stamp(setup_stub[0]),
+      .o_setup_servo(setup_stub[1]),
+      .o_setup_dmtd (setup_stub[2]),
+      .i_rsp_tod    (rsp_tod),
+      .i_rsp_stamp  (rsp_stub[0]),
+      .i_rsp_servo  (rsp_stub[1]),
+      .i_rsp_dmtd   (rsp_stub[2]),
+      .i_irq_events (irq_events)
   );
 
   mrl_tts_tod u_tod (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_reg              (reg_tod),
+      .i_setup            (setup_tod),
       .o_rsp              (rsp_tod),
       .i_servo_rate       (servo_rate),
       .i_servo_rate_enable(servo_rate_enable),

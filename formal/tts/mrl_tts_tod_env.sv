@@ -6,6 +6,7 @@ module mrl_tts_tod_env
     input logic                        i_clk,
     input logic                        i_rst_n,
     input tts_reg_req_t                i_reg,
+    input tts_reg_req_t                i_setup,
     input logic signed  [   OUT_W-1:0] i_servo_rate,
     input logic                        i_servo_rate_enable,
     input logic                        i_step_valid,
@@ -24,6 +25,8 @@ module mrl_tts_tod_env
   logic                          irq_pps;
   logic                          irq_slew_done;
   logic                          started = 1'b0;
+  logic                          setup_write_r = 1'b0;
+  tts_reg_req_t                  setup_r;
 
   // Start in reset
   always @(posedge i_clk) begin
@@ -45,10 +48,28 @@ module mrl_tts_tod_env
     end
   end
 
+  // Precede every write with its setup phase, which holds the same address and data
+  always @(posedge i_clk) begin
+    setup_write_r <= i_setup.write;
+    setup_r <= i_setup;
+  end
+
+  always @(*) begin
+    assume (!(i_setup.write && i_setup.read));
+    if (i_setup.write || i_setup.read) begin
+      assume (!i_reg.write && !i_reg.read);
+    end
+    if (i_reg.write) begin
+      assume (started && setup_write_r && setup_r.addr == i_reg.addr &&
+              setup_r.wdata == i_reg.wdata);
+    end
+  end
+
   mrl_tts_tod u_tod (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_reg              (i_reg),
+      .i_setup            (i_setup),
       .o_rsp              (rsp),
       .i_servo_rate       (i_servo_rate),
       .i_servo_rate_enable(i_servo_rate_enable),

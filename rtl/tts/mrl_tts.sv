@@ -44,6 +44,10 @@ module mrl_tts
   tts_reg_req_t                    reg_stamp;
   tts_reg_req_t                    reg_servo;
   tts_reg_req_t                    reg_dmtd;
+  tts_reg_req_t                    setup_tod;
+  tts_reg_req_t                    setup_stamp;
+  tts_reg_req_t                    setup_servo;
+  tts_reg_req_t                    setup_dmtd;
   tts_reg_rsp_t                    rsp_tod;
   tts_reg_rsp_t                    rsp_stamp;
   tts_reg_rsp_t                    rsp_servo;
@@ -78,28 +82,32 @@ module mrl_tts
 
   // APB slave, interrupts and region decode
   mrl_tts_csr u_csr (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_psel      (i_psel),
-      .i_penable   (i_penable),
-      .i_pwrite    (i_pwrite),
-      .i_paddr     (i_paddr),
-      .i_pwdata    (i_pwdata),
-      .i_pstrb     (i_pstrb),
-      .i_pprot     (i_pprot),
-      .o_prdata    (o_prdata),
-      .o_pready    (o_pready),
-      .o_pslverr   (o_pslverr),
-      .o_irq       (o_irq),
-      .o_reg_tod   (reg_tod),
-      .o_reg_stamp (reg_stamp),
-      .o_reg_servo (reg_servo),
-      .o_reg_dmtd  (reg_dmtd),
-      .i_rsp_tod   (rsp_tod),
-      .i_rsp_stamp (rsp_stamp),
-      .i_rsp_servo (rsp_servo),
-      .i_rsp_dmtd  (rsp_dmtd),
-      .i_irq_events(irq_events)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .i_pprot      (i_pprot),
+      .o_prdata     (o_prdata),
+      .o_pready     (o_pready),
+      .o_pslverr    (o_pslverr),
+      .o_irq        (o_irq),
+      .o_reg_tod    (reg_tod),
+      .o_reg_stamp  (reg_stamp),
+      .o_reg_servo  (reg_servo),
+      .o_reg_dmtd   (reg_dmtd),
+      .o_setup_tod  (setup_tod),
+      .o_setup_stamp(setup_stamp),
+      .o_setup_servo(setup_servo),
+      .o_setup_dmtd (setup_dmtd),
+      .i_rsp_tod    (rsp_tod),
+      .i_rsp_stamp  (rsp_stamp),
+      .i_rsp_servo  (rsp_servo),
+      .i_rsp_dmtd   (rsp_dmtd),
+      .i_irq_events (irq_events)
   );
 
   // Phase detector
@@ -110,6 +118,7 @@ module mrl_tts
       .i_dmtd_rst_n  (i_dmtd_rst_n),
       .i_clk_ref     (i_clk_ref),
       .i_reg         (reg_dmtd),
+      .i_setup       (setup_dmtd),
       .o_rsp         (rsp_dmtd),
       .o_result_valid(dmtd_valid),
       .o_result      (dmtd_result),
@@ -126,6 +135,7 @@ module mrl_tts
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_reg              (reg_tod),
+      .i_setup            (setup_tod),
       .o_rsp              (rsp_tod),
       .i_servo_rate       (servo_rate),
       .i_servo_rate_enable(servo_rate_enable),
@@ -157,6 +167,7 @@ module mrl_tts
       .i_rx_mark     (i_rx_mark),
       .i_pps_in      (i_pps_in),
       .i_reg         (reg_stamp),
+      .i_setup       (setup_stamp),
       .o_rsp         (rsp_stamp),
       .i_time        (tod_time),
       .i_addend      (tod_addend),
@@ -178,6 +189,7 @@ module mrl_tts
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_reg              (reg_servo),
+      .i_setup            (setup_servo),
       .o_rsp              (rsp_servo),
       .i_dmtd_valid       (dmtd_valid),
       .i_dmtd_result      (dmtd_result),

@@ -22,6 +22,10 @@ module mrl_tts_csr
     output tts_reg_req_t                  o_reg_stamp,
     output tts_reg_req_t                  o_reg_servo,
     output tts_reg_req_t                  o_reg_dmtd,
+    output tts_reg_req_t                  o_setup_tod,
+    output tts_reg_req_t                  o_setup_stamp,
+    output tts_reg_req_t                  o_setup_servo,
+    output tts_reg_req_t                  o_setup_dmtd,
     input  tts_reg_rsp_t                  i_rsp_tod,
     input  tts_reg_rsp_t                  i_rsp_stamp,
     input  tts_reg_rsp_t                  i_rsp_servo,
@@ -45,6 +49,7 @@ module mrl_tts_csr
   // Setup phase and read wait
   logic         [REG_ADDR_W-1:0] address_r;
   logic                          write_r;
+  logic                          bad_strobe_r;
   logic                          read_wait_r;
   logic         [REG_DATA_W-1:0] read_data_r;
   logic                          read_error_r;
@@ -65,6 +70,9 @@ module mrl_tts_csr
   logic                          region_stamp;
   logic                          region_servo;
   logic                          region_dmtd;
+  logic                          setup;
+  logic         [  REGION_W-1:0] setup_region;
+  tts_reg_req_t                  setup_request;
   tts_reg_req_t                  request;
   tts_reg_rsp_t                  answer;
   logic                          global_known;
@@ -73,14 +81,43 @@ module mrl_tts_csr
   logic         [REG_DATA_W-1:0] global_rdata;
   logic         [     IRQ_W-1:0] int_clear;
 
-  // Register the address and direction in the setup phase
+  // Register the address, direction and strobes in the setup phase
   // These flops have no reset, so that a transfer whose setup phase fell in reset is still
   // decoded correctly when its access phase continues after reset. Every access follows a setup.
+  assign setup = i_psel && !i_penable;
+
   always_ff @(posedge i_clk) begin
-    if (i_psel && !i_penable) begin
-      address_r <= {i_paddr[REG_ADDR_W-1:2], 2'b00};
-      write_r   <= i_pwrite;
+    if (setup) begin
+      address_r    <= {i_paddr[REG_ADDR_W-1:2], 2'b00};
+      write_r      <= i_pwrite;
+      bad_strobe_r <= i_pwrite && i_pstrb != 4'hF;
     end
+  end
+
+  // Show the setup phase to the region it addresses
+  // Each region judges the written value here and registers the result, so that no path runs from
+  // the write data to o_pslverr in the access cycle. APB4 holds PWDATA from the setup phase on.
+  assign setup_region = i_paddr[REG_ADDR_W-1:REG_ADDR_W-REGION_W];
+  assign setup_request = '{
+          write: setup && i_pwrite,
+          read: setup && !i_pwrite,
+          addr: {i_paddr[REG_ADDR_W-1:2], 2'b00},
+          wdata: i_pwdata
+      };
+
+  always_comb begin
+    o_setup_tod   = '{write: 1'b0, read: 1'b0, addr: setup_request.addr, wdata: i_pwdata};
+    o_setup_stamp = o_setup_tod;
+    o_setup_servo = o_setup_tod;
+    o_setup_dmtd  = o_setup_tod;
+    if (setup_region == REGION_TOD[REG_ADDR_W-1:REG_ADDR_W-REGION_W]) o_setup_tod = setup_request;
+    if (setup_region == REGION_STAMP[REG_ADDR_W-1:REG_ADDR_W-REGION_W]) begin
+      o_setup_stamp = setup_request;
+    end
+    if (setup_region == REGION_SERVO[REG_ADDR_W-1:REG_ADDR_W-REGION_W]) begin
+      o_setup_servo = setup_request;
+    end
+    if (setup_region == REGION_DMTD[REG_ADDR_W-1:REG_ADDR_W-REGION_W]) o_setup_dmtd = setup_request;
   end
 
   // Find the first access cycle
@@ -88,7 +125,7 @@ module mrl_tts_csr
   assign first = access && !read_wait_r;
   assign write = first && write_r;
   assign read = first && !write_r;
-  assign bad_strobe = write_r && i_pstrb != 4'hF;
+  assign bad_strobe = bad_strobe_r;
 
   // Decode the region
   assign region = address_r[REG_ADDR_W-1:REG_ADDR_W-REGION_W];
@@ -219,6 +256,19 @@ module mrl_tts_csr
     );
   endproperty
   assume property (p_stable_in_access);
+
+  property p_held_from_setup;
+    @(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> $stable(
+        {i_paddr, i_pwrite, i_pwdata, i_pstrb}
+    );
+  endproperty
+  assume property (p_held_from_setup);
+
+  // The strobes judged in the setup phase are those of the access cycle
+  property p_strobe_judged_in_setup;
+    @(posedge i_clk) disable iff (!i_rst_n) write |-> bad_strobe == (i_pstrb != 4'hF);
+  endproperty
+  assert property (p_strobe_judged_in_setup);
 
   // Slave timing
   property p_error_with_ready;

@@ -13,6 +13,7 @@ module mrl_tts_dmtd
     input  logic                   i_clk_ref,
     // register port, 0x400 to 0x4FF
     input  tts_reg_req_t           i_reg,
+    input  tts_reg_req_t           i_setup,
     output tts_reg_rsp_t           o_rsp,
     // results in the core domain
     output logic                   o_result_valid,
@@ -87,6 +88,7 @@ module mrl_tts_dmtd
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_reg         (i_reg),
+      .i_setup       (i_setup),
       .o_rsp         (o_rsp),
       .i_result_valid(o_result_valid),
       .i_result      (o_result),

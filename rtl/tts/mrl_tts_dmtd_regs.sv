@@ -6,6 +6,9 @@ module mrl_tts_dmtd_regs
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  tts_reg_req_t                    i_reg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tts_reg_req_t                    i_setup,
+    /* verilator lint_on UNUSEDSIGNAL */
     output tts_reg_rsp_t                    o_rsp,
     // latest result and synchronized levels
     input  logic                            i_result_valid,
@@ -48,7 +51,16 @@ module mrl_tts_dmtd_regs
   logic             [             3:0] new_m;
   logic             [    GLITCH_W-1:0] new_glitch;
   logic                                new_enable;
-  logic                                fields_change;
+  logic                                value_refused_r;
+  logic                                fields_change_r;
+  logic                                enable_written_r;
+  logic             [             4:0] setup_k;
+  logic             [             3:0] setup_m;
+  logic             [    GLITCH_W-1:0] setup_glitch;
+  logic                                setup_enable;
+  logic             [             4:0] k_next;
+  logic             [             3:0] m_next;
+  logic             [    GLITCH_W-1:0] glitch_next;
   logic                                lost;
   logic                                lost_rise;
   logic             [  REG_DATA_W-1:0] value;
@@ -80,15 +92,31 @@ module mrl_tts_dmtd_regs
     endcase
   end
 
-  // Judge a control write
+  // Judge a control write in the setup phase
+  // The fields are compared with those of the access cycle. Only a control write or the reset
+  // changes them, and no write completes in a setup cycle. The flops have no reset, for the same
+  // reason as the address flops of the APB slave.
+  assign setup_enable = i_setup.wdata[0];
+  assign setup_k = i_setup.wdata[8:4];
+  assign setup_m = i_setup.wdata[15:12];
+  assign setup_glitch = i_setup.wdata[23:16];
+  assign k_next = i_rst_n ? k_r : K_RESET;
+  assign m_next = i_rst_n ? m_r : '0;
+  assign glitch_next = i_rst_n ? glitch_r : GLITCH_RESET;
+
+  always_ff @(posedge i_clk) begin
+    value_refused_r <= setup_k < 5'(DMTD_K_MIN) || setup_k > 5'(DMTD_K_MAX) ||
+        setup_m > 4'(DMTD_M_MAX) || setup_glitch == '0;
+    fields_change_r <= setup_k != k_next || setup_m != m_next || setup_glitch != glitch_next;
+    enable_written_r <= setup_enable;
+  end
+
+  // Judge the state in the access cycle
   assign new_enable = i_reg.wdata[0];
   assign new_k = i_reg.wdata[8:4];
   assign new_m = i_reg.wdata[15:12];
   assign new_glitch = i_reg.wdata[23:16];
-  assign fields_change = new_k != k_r || new_m != m_r || new_glitch != glitch_r;
-
-  assign ctrl_refused = new_k < 5'(DMTD_K_MIN) || new_k > 5'(DMTD_K_MAX) ||
-      new_m > 4'(DMTD_M_MAX) || new_glitch == '0 || (fields_change && (enable_r || new_enable));
+  assign ctrl_refused = value_refused_r || (fields_change_r && (enable_r || enable_written_r));
 
   assign refused = !known || (i_reg.write && (read_only || ctrl_refused));
   assign write = i_reg.write && !refused;
@@ -202,6 +230,16 @@ module mrl_tts_dmtd_regs
   endproperty
   a_fields_in_range :
   assert property (p_fields_in_range);
+
+  // The setup phase judged the control write
+  property p_value_judged_in_setup;
+    @(posedge i_clk) disable iff (!i_rst_n) i_reg.write && i_reg.addr == ADDR_CTRL |->
+        value_refused_r == (new_k < 5'(DMTD_K_MIN) || new_k > 5'(DMTD_K_MAX) ||
+        new_m > 4'(DMTD_M_MAX) || new_glitch == '0) && enable_written_r == new_enable &&
+        fields_change_r == (new_k != k_r || new_m != m_r || new_glitch != glitch_r);
+  endproperty
+  a_value_judged_in_setup :
+  assert property (p_value_judged_in_setup);
 
   // The region answers one access at a time
   property p_one_access;

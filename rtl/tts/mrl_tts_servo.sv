@@ -8,6 +8,7 @@ module mrl_tts_servo
     // register port, 0x300 to 0x3FF
     /* verilator lint_off UNUSEDSIGNAL */
     input  tts_reg_req_t                    i_reg,
+    input  tts_reg_req_t                    i_setup,
     /* verilator lint_on UNUSEDSIGNAL */
     output tts_reg_rsp_t                    o_rsp,
     // DDMTD results
@@ -158,6 +159,10 @@ module mrl_tts_servo
   logic                                       reg_write;
   logic              [        REG_DATA_W-1:0] reg_rdata;
   logic                                       ctrl_refused;
+  logic                                       value_refused_r;
+  logic                                       ctrl_differs_r;
+  tts_servo_source_e                          source_next;
+  logic                                       actuator_rate_next;
   logic                                       fw_error_refused;
   logic                                       write_ctrl;
   logic                                       write_preset;
@@ -239,10 +244,34 @@ module mrl_tts_servo
     endcase
   end
 
-  // Judge the writes
+  // Judge a written value alone
+  function automatic logic value_refusal(input logic [REG_ADDR_W-1:0] addr,
+                                         input logic [15:0] wdata);
+    case (addr)
+      ADDR_CTRL: return wdata[1:0] == 2'd3;
+      ADDR_COUNTS: return wdata[7:0] == '0 || wdata[15:8] == '0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Judge the value in the setup phase
+  // A control write is compared with the source and actuator of the access cycle. Only a control
+  // write or the reset changes them, and no write completes in a setup cycle. The flops have no
+  // reset, for the same reason as the address flops of the APB slave.
+  assign source_next = i_rst_n ? source_r : SOURCE_DMTD;
+  assign actuator_rate_next = i_rst_n && actuator_rate_r;
+
+  always_ff @(posedge i_clk) begin
+    value_refused_r <= i_setup.write && value_refusal(
+        {i_setup.addr[REG_ADDR_W-1:2], 2'b00}, i_setup.wdata[15:0]
+    );
+    ctrl_differs_r <= tts_servo_source_e'(i_setup.wdata[1:0]) != source_next ||
+        i_setup.wdata[CTRL_ACTUATOR] != actuator_rate_next;
+  end
+
+  // Judge the state in the access cycle
   assign wdata_source = tts_servo_source_e'(i_reg.wdata[1:0]);
-  assign ctrl_refused = i_reg.wdata[1:0] == 2'd3 || ((run_r || state_r != SERVO_IDLE) &&
-      (wdata_source != source_r || i_reg.wdata[CTRL_ACTUATOR] != actuator_rate_r));
+  assign ctrl_refused = value_refused_r || ((run_r || state_r != SERVO_IDLE) && ctrl_differs_r);
   assign fw_error_refused = source_r != SOURCE_FIRMWARE || busy || fw_update_r;
 
   always_comb begin
@@ -250,7 +279,7 @@ module mrl_tts_servo
     if (i_reg.write && reg_known) begin
       case (reg_addr)
         ADDR_CTRL:        reg_refused = ctrl_refused;
-        ADDR_COUNTS:      reg_refused = i_reg.wdata[7:0] == '0 || i_reg.wdata[15:8] == '0;
+        ADDR_COUNTS:      reg_refused = value_refused_r;
         ADDR_FW_ERROR_HI: reg_refused = fw_error_refused;
         default:          reg_refused = reg_read_only;
       endcase
@@ -723,6 +752,13 @@ module mrl_tts_servo
   end
 
   // Register port
+  a_value_judged_in_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reg.write |-> value_refused_r == value_refusal(
+      reg_addr, i_reg.wdata[15:0]
+  ) && ctrl_differs_r ==
+      (wdata_source != source_r || i_reg.wdata[CTRL_ACTUATOR] != actuator_rate_r));
+
   a_refused_changes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_reg.write && reg_refused |=> mode == mode_last && guarded == guarded_last);

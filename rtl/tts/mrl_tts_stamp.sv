@@ -11,6 +11,9 @@ module mrl_tts_stamp
     input  logic                          i_rx_mark,
     input  logic                          i_pps_in,
     input  tts_reg_req_t                  i_reg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tts_reg_req_t                  i_setup,
+    /* verilator lint_on UNUSEDSIGNAL */
     output tts_reg_rsp_t                  o_rsp,
     input  tts_time_t                     i_time,
     input  logic             [ADDEND_W:0] i_addend,
@@ -76,6 +79,8 @@ module mrl_tts_stamp
   logic                         known;
   logic                         read_only;
   logic        [TS_LEVEL_W-1:0] threshold_new;
+  logic        [TS_LEVEL_W-1:0] threshold_setup;
+  logic                         value_refused_r;
   logic                         refused;
   logic                         write;
   logic                         pop;
@@ -329,6 +334,15 @@ module mrl_tts_stamp
     endcase
   end
 
+  // Judge the threshold in the setup phase
+  // No reset, for the same reason as the address flops of the APB slave.
+  assign threshold_setup = i_setup.wdata[CTRL_THRESHOLD_LSB+:TS_LEVEL_W];
+
+  always_ff @(posedge i_clk) begin
+    value_refused_r <= i_setup.write && {i_setup.addr[7:2], 2'b00} == OFFSET_CTRL &&
+        (threshold_setup == '0 || threshold_setup > TS_LEVEL_W'(TS_DEPTH));
+  end
+
   // Refuse unknown addresses, read-only writes and thresholds outside 1 to 16
   always_comb begin
     refused = 1'b0;
@@ -338,7 +352,7 @@ module mrl_tts_stamp
       end else if (i_reg.write && read_only) begin
         refused = 1'b1;
       end else if (i_reg.write && offset == OFFSET_CTRL) begin
-        refused = threshold_new == '0 || threshold_new > TS_LEVEL_W'(TS_DEPTH);
+        refused = value_refused_r;
       end
     end
   end
@@ -413,6 +427,12 @@ module mrl_tts_stamp
   a_refused_needs_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rsp.refused |-> i_reg.write || i_reg.read);
+
+  // The setup phase judged the threshold of this write
+  a_value_judged_in_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reg.write && offset == OFFSET_CTRL |->
+      value_refused_r == (threshold_new == '0 || threshold_new > TS_LEVEL_W'(TS_DEPTH)));
 
   // The csr never writes and reads in one cycle
   a_one_access :

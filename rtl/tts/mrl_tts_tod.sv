@@ -5,8 +5,11 @@ module mrl_tts_tod
 (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    // register port
+    // register port and the setup phase of its accesses
     input  tts_reg_req_t                  i_reg,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tts_reg_req_t                  i_setup,
+    /* verilator lint_on UNUSEDSIGNAL */
     output tts_reg_rsp_t                  o_rsp,
     // servo actuators
     input  logic signed  [     OUT_W-1:0] i_servo_rate,
@@ -89,7 +92,9 @@ module mrl_tts_tod
   logic        [   ADDEND_W-1:0] increment;
   logic                          known;
   logic                          read_only;
-  logic                          value_refused;
+  logic                          value_refused_r;
+  logic                          start_written_r;
+  logic                          state_refused;
   logic                          refused;
   logic                          write;
   logic                          read;
@@ -133,27 +138,40 @@ module mrl_tts_tod
     endcase
   end
 
-  // Judge the written values
+  // Judge a written value alone
+  function automatic logic value_refusal(input logic [REG_ADDR_W-1:0] addr,
+                                         input logic [REG_DATA_W-1:0] wdata);
+    case (addr)
+      ADDR_TOD_INCR_NS: return wdata[INCR_NS_W-1:0] == '0;
+      ADDR_TOD_SECOND: return wdata[NS_W-1:0] < SECOND_NS_MIN || wdata[NS_W-1:0] > SECOND_NS;
+      ADDR_TOD_COMMIT: return wdata[1:0] != COMMIT_SET && wdata[1:0] != COMMIT_STEP;
+      ADDR_TOD_SLEW_COMMIT: return wdata[1:0] == (SLEW_START | SLEW_CANCEL);
+      ADDR_PPS_WIDTH: return wdata == '0;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Judge the value in the setup phase
+  // No reset, for the same reason as the address flops of the APB slave.
+  always_ff @(posedge i_clk) begin
+    value_refused_r <= i_setup.write && value_refusal(i_setup.addr, i_setup.wdata);
+    start_written_r <= i_setup.wdata[1:0] == SLEW_START;
+  end
+
+  // Judge the state in the access cycle
   always_comb begin
-    value_refused = 1'b0;
+    state_refused = 1'b0;
     case (i_reg.addr)
-      ADDR_TOD_INCR_NS: value_refused = i_reg.wdata[INCR_NS_W-1:0] == '0;
-      ADDR_TOD_SECOND:
-      value_refused = i_reg.wdata[NS_W-1:0] < SECOND_NS_MIN || i_reg.wdata[NS_W-1:0] > SECOND_NS ||
-          i_step_valid;
-      ADDR_TOD_COMMIT:
-      value_refused = (i_reg.wdata[1:0] != COMMIT_SET && i_reg.wdata[1:0] != COMMIT_STEP) ||
-          shadow_r.ns >= second_r || slew_busy;
+      ADDR_TOD_SECOND: state_refused = i_step_valid;
+      ADDR_TOD_COMMIT: state_refused = shadow_r.ns >= second_r || slew_busy;
       ADDR_TOD_SLEW_COMMIT:
-      value_refused = i_reg.wdata[1:0] == (SLEW_START | SLEW_CANCEL) ||
-          (i_reg.wdata[1:0] == SLEW_START &&
-           (slew_busy || slew_rate_r == '0 || ADDEND_W'({slew_rate_r, 1'b0}) > increment));
-      ADDR_PPS_WIDTH: value_refused = i_reg.wdata == '0;
-      default: value_refused = 1'b0;
+      state_refused = start_written_r &&
+          (slew_busy || slew_rate_r == '0 || ADDEND_W'({slew_rate_r, 1'b0}) > increment);
+      default: state_refused = 1'b0;
     endcase
   end
 
-  assign refused = !known || (i_reg.write && (read_only || value_refused));
+  assign refused = !known || (i_reg.write && (read_only || value_refused_r || state_refused));
   assign write = i_reg.write && !refused;
   assign read = i_reg.read && !refused;
   assign o_rsp.refused = refused;
@@ -333,6 +351,14 @@ module mrl_tts_tod
     end
   end
 
+  // The setup phase judged the value of this write
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_reg.write) begin
+      assert (value_refused_r == value_refusal(i_reg.addr, i_reg.wdata));
+      assert (start_written_r == (i_reg.wdata[1:0] == SLEW_START));
+    end
+  end
+
   // S takes exactly the change announced in the cycle before
   always @(posedge i_clk) begin
     if (i_rst_n) begin
@@ -364,6 +390,13 @@ module mrl_tts_tod
     @(posedge i_clk) disable iff (!i_rst_n) second_r == second_expect_r;
   endproperty
   assert property (p_second_announced);
+
+  property p_value_judged_in_setup;
+    @(posedge i_clk) disable iff (!i_rst_n) i_reg.write |-> value_refused_r == value_refusal(
+        i_reg.addr, i_reg.wdata
+    ) && start_written_r == (i_reg.wdata[1:0] == SLEW_START);
+  endproperty
+  assert property (p_value_judged_in_setup);
 
   property p_commit_blocked_by_slew;
     @(posedge i_clk) disable iff (!i_rst_n) (commit_set || commit_step) |-> !slew_busy;
