@@ -1,7 +1,8 @@
 // Register driver and result monitor
 
-// Register port driven as mrl_tts_csr drives it: a setup cycle, one strobe cycle, then at least one
-// idle cycle
+// Register port driven as mrl_tts_csr drives it: one strobe cycle, then at least one idle cycle. The
+// cycle before the strobe carries the setup phase, which is driven just after the call so that the
+// strobe keeps its cycle.
 class DmtdRegs;
   local virtual tts_dmtd_if vif;
 
@@ -15,8 +16,7 @@ class DmtdRegs;
 
   task access (bit is_write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
                output bit refused);
-    @(posedge vif.clk);
-    #0.1;
+    #0.05;
     vif.reg_setup.write = is_write;
     vif.reg_setup.read  = !is_write;
     vif.reg_setup.addr  = addr;

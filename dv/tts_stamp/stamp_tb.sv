@@ -669,12 +669,11 @@ module stamp_tb;
     bus_busy = 1'b0;
   endtask
 
-  // Present the setup phase for one cycle, then the access for one cycle, and take the answer in
-  // the middle of the access cycle. Accesses inside one lock follow each other without idle cycles.
+  // Present one access for one cycle and take the answer in the middle of the cycle. Accesses
+  // inside one lock follow each other without idle cycles. The setup phase is driven from the call
+  // to the access cycle, so that it can overlap the access before, which the unit allows.
   task automatic reg_access(bit write, logic [REG_ADDR_W-1:0] addr, logic [31:0] wdata,
                             output logic [31:0] rdata, output bit refused);
-    @(posedge clk);
-    reg_req   <= '0;
     reg_setup <= '{write: write, read: !write, addr: addr, wdata: wdata};
     @(posedge clk);
     reg_setup <= '0;
