@@ -167,7 +167,8 @@ class ServoBench;
     in.rst_n = 1;
   endtask
 
-  // Register port, driven as the APB slave drives it: a setup cycle, then one access cycle
+  // Register port, driven as the APB slave drives it: a setup cycle, one access cycle, then an idle
+  // cycle
   task access (bit write, bit [11:0] addr, bit [31:0] data, output bit refused,
                output bit [31:0] rdata);
     tts_reg_req_t request;
@@ -179,6 +180,7 @@ class ServoBench;
     tick();
     refused = last_rsp.refused;
     rdata   = last_rsp.rdata;
+    tick();
   endtask
 
   task write_reg(bit [11:0] addr, bit [31:0] data);

@@ -457,10 +457,10 @@ class ServoTests extends ServoBench;
     kp = real'(kp_mant) / 2048.0;
     ki = real'(ki_mant) / 65536.0;
 
-    // Firmware samples the error when it writes the low word, three cycles before the update
-    tolerance = 2.0 * ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 3, 0, 4000) +
-        2.0 * ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 3, 1, 4000) +
-        ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 3, 2, 4000) / 65536.0;
+    // Firmware samples the error when it writes the low word, five cycles before the update
+    tolerance = 2.0 * ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 5, 0, 4000) +
+        2.0 * ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 5, 1, 4000) +
+        ServoFloatLoop::impulse_sum(kp, ki, gain, interval, LATENCY + 5, 2, 4000) / 65536.0;
     $display("tts_servo.response_rate: tolerance %0.2f (2^-16 ns) from the impulse responses",
              tolerance);
 
@@ -469,7 +469,7 @@ class ServoTests extends ServoBench;
     write_setting(SERVO_INT_LIMIT, 32'h7FFF_FFFF);
     write_reg(SERVO_FW_TIMEOUT, 32'hFFFF_FFFF);
     plant = new(20.0 * 65536.0 + 0.5, drift, 0.0, gain, 0.0, 1);
-    floating = new(kp, ki, drift, gain, interval, LATENCY + 3, 1, plant.phase, 0.0);
+    floating = new(kp, ki, drift, gain, interval, LATENCY + 5, 1, plant.phase, 0.0);
     start(SRC_FIRMWARE, 1);
 
     for (int n = 0; n < total; n++) begin
@@ -566,7 +566,7 @@ class ServoTests extends ServoBench;
     start(SRC_FIRMWARE);
     read_reg(SERVO_UPDATES, data);
     fw_error(100);
-    for (int i = 0; i < COMMIT_STEP / 2; i++) begin
+    for (int i = 0; i < COMMIT_STEP / 3; i++) begin
       try_write(SERVO_FW_ERROR_HI, 0, refused);
       check(refused, $sformatf(
             "firmware error accepted %0d cycles into an update",
@@ -1073,7 +1073,7 @@ class ServoTests extends ServoBench;
     for (int offset = -1; offset <= 0; offset++) begin
       start((source + 1) % 3);
       started = last_access + 1;
-      run_cycles(started + timeout + offset - cycle);
+      run_cycles(started + timeout + offset - cycle - 1);
       read_reg(SERVO_STATE, data);
       check(data[fault_bit] == (offset == 0), $sformatf(
             "fault bit %0d at %0d cycles: %0b", fault_bit, timeout + offset, data[fault_bit]));
@@ -1209,7 +1209,7 @@ class ServoTests extends ServoBench;
       read_reg(SERVO_UPDATES, updates);
       read_reg(SERVO_AVERAGE, average);
       fw_error(900);
-      run_cycles(at - 2 < 0 ? 0 : at - 2);
+      run_cycles(at - 3 < 0 ? 0 : at - 3);
       write_reg(SERVO_CTRL, SRC_FIRMWARE | CTRL_RUN | CTRL_HOLD);
       settle();
       run_cycles(2);
@@ -1219,7 +1219,7 @@ class ServoTests extends ServoBench;
 
       // A good update cut by hold does not count toward the resume
       fw_error(100);
-      run_cycles(at - 1);
+      run_cycles(at - 2 < 0 ? 0 : at - 2);
       write_reg(SERVO_CTRL, SRC_FIRMWARE | CTRL_RUN | CTRL_HOLD);
       write_reg(SERVO_CTRL, SRC_FIRMWARE | CTRL_RUN);
       settle();
@@ -1229,7 +1229,7 @@ class ServoTests extends ServoBench;
       check(model.state == ST_TRACK, "no resume after two good updates");
 
       fw_error(-700);
-      run_cycles(at - 1);
+      run_cycles(at - 2 < 0 ? 0 : at - 2);
       stop(SRC_FIRMWARE);
       settle();
       expect_reg(SERVO_OUT, 5, "output after a stop in flight");
