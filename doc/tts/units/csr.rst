@@ -14,10 +14,10 @@ Structure
 Region           Owner               Port
 ================ =================== ========================================
 0x000 to 0x0FF   ``mrl_tts_csr``     none, decoded inside the block
-0x100 to 0x1FF   ``mrl_tts_tod``     ``o_reg_tod`` and ``i_rsp_tod``
-0x200 to 0x2FF   ``mrl_tts_stamp``   ``o_reg_stamp`` and ``i_rsp_stamp``
-0x300 to 0x3FF   ``mrl_tts_servo``   ``o_reg_servo`` and ``i_rsp_servo``
-0x400 to 0x4FF   ``mrl_tts_dmtd``    ``o_reg_dmtd`` and ``i_rsp_dmtd``
+0x100 to 0x1FF   ``mrl_tts_tod``     ``o_setup_tod``, ``o_reg_tod``, ``i_rsp_tod``
+0x200 to 0x2FF   ``mrl_tts_stamp``   ``o_setup_stamp``, ``o_reg_stamp``, ``i_rsp_stamp``
+0x300 to 0x3FF   ``mrl_tts_servo``   ``o_setup_servo``, ``o_reg_servo``, ``i_rsp_servo``
+0x400 to 0x4FF   ``mrl_tts_dmtd``    ``o_setup_dmtd``, ``o_reg_dmtd``, ``i_rsp_dmtd``
 0x500 to 0xFFF   none                every access is refused
 ================ =================== ========================================
 
@@ -28,6 +28,14 @@ its side effect at the end of that cycle only when it does not refuse. The strob
 region stay low, and all strobes are low while ``i_rst_n`` is low. A write with ``i_pstrb`` other
 than ``4'b1111`` never reaches a region, so a region needs no strobe logic of its own.
 
+Each region also sees the setup phase on a second struct of the same type. In a setup cycle
+(``i_psel`` high, ``i_penable`` low) whose address falls in the region, ``write`` or ``read`` is high
+with the word address from ``i_paddr`` and the data on ``i_pwdata``. Because APB4 holds the write
+data from the setup phase to the end of the access, the region judges every rule that depends only
+on the address and the written value in the setup cycle and registers the result. In the access
+cycle it adds the rules that depend on its state, which it judges from flops only. The setup view
+is not gated with ``i_rst_n``, for the same reason as the address flops below.
+
 APB timing
 ----------
 
@@ -35,13 +43,15 @@ APB timing
 Access               Wait states  Completion
 ==================== ============ =============================================================
 Write                0            ``o_pready`` in the first access cycle, ``o_pslverr`` from
-                                  the region's ``refused`` of that cycle
+                                  the region's ``refused`` of that cycle, which is formed
+                                  from flops
 Read                 1            answer registered in the first access cycle, ``o_pready``,
                                   ``o_pslverr`` and ``o_prdata`` in the second
 ==================== ============ =============================================================
 
-The address and direction flops have no reset. They load in every setup phase, also during reset,
-so a transfer whose setup phase falls in the last reset cycle completes normally after it. A read
+The address, direction and strobe flops have no reset. They load in every setup phase, also during
+reset, so a transfer whose setup phase falls in the last reset cycle completes normally after it.
+The strobe flop holds whether ``i_pstrb`` of a write differs from ``4'b1111``. A read
 wait flag marks the second access cycle, so the region sees the read exactly once. The read data
 register is loaded only in the first access cycle of a read that is not refused and is 0 in every
 other cycle, so ``o_prdata`` is 0 outside a completing read. It is also gated with ``i_rst_n``.
@@ -63,10 +73,14 @@ is set in the cycle after its event. ``o_irq`` is the OR of ``INT_STATUS & INT_E
 Timing
 ------
 
-``i_paddr`` and ``i_pwrite`` go only into the setup registers, and ``o_prdata`` comes from the read
-data register. Write refusals are not registered, because a write completes without a wait state.
-``i_pstrb`` and the region answers (the commit refusal of the time of day unit among them) therefore
-reach ``o_pslverr`` through the region multiplexer in the same cycle.
+``i_paddr``, ``i_pwrite``, ``i_pstrb`` and, for the refusals, ``i_pwdata`` go only into flops of the
+setup cycle, and ``o_prdata`` comes from the read data register. A write completes without a wait
+state, so ``o_pslverr`` of a write is the registered value refusal of its region, or the region's
+state refusal, passed through the region multiplexer in the access cycle. The only ports that reach
+``o_pslverr`` in the same cycle are ``i_psel``, ``i_penable`` and ``i_rst_n``, through the region
+strobes. After the buffering of ``make synth-tts`` the worst of them is ``i_rst_n`` with 0.205 ns
+of slack at the slow corner, and no path runs from ``i_pwdata``, ``i_pstrb``, ``i_paddr`` or
+``i_pwrite`` to ``o_pslverr``.
 
 Verification
 ------------
@@ -89,9 +103,13 @@ Property                             Meaning
 ``p_read_one_wait``                  a read waits exactly one cycle
 ``p_data_only_in_read``              read data only in a completing read
 ``p_one_region``                     at most one region is strobed
+``p_strobe_judged_in_setup``         the strobe refusal registered in the setup phase equals the
+                                     test of ``i_pstrb`` in the access cycle
 ``p_no_strobe_in_reset``             no region strobe in reset
 ``p_off_in_reset``                   ``o_irq``, ``o_pready`` and ``o_prdata`` are low in reset
 ``p_enable_after_setup`` (assumed)   the master follows a setup phase with an access phase
 ``p_setup_first`` (assumed)          every access phase follows a setup phase
 ``p_stable_in_access`` (assumed)     the master holds address and direction in a wait state
+``p_held_from_setup`` (assumed)      the master holds address, direction, data and strobes from
+                                     the setup phase into the access phase
 ==================================== ===========================================================

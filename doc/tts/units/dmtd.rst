@@ -251,10 +251,18 @@ helper     The samplers, deglitchers, counters, stages and the source side of th
 Registers
 ---------
 
-``mrl_tts_dmtd_regs`` judges a write of ``DMTD_CTRL`` in the cycle of the strobe. It refuses ``K``
-outside 10 to 16, ``M`` above 8, ``GLITCH`` of 0, and a change of any field while ``ENABLE`` is 1
-either in the register or in the written value. ``K`` is bits 8:4 and ``M`` bits 15:12, because ``K``
-of 16 needs five bits.
+``mrl_tts_dmtd_regs`` refuses a write of ``DMTD_CTRL`` with ``K`` outside 10 to 16, ``M`` above 8,
+``GLITCH`` of 0, or a change of any field while ``ENABLE`` is 1 either in the register or in the
+written value. ``K`` is bits 8:4 and ``M`` bits 15:12, because ``K`` of 16 needs five bits.
+
+The range tests and the compare of the written fields with the held ones are made in the setup
+cycle and registered, so the written value never reaches ``o_rsp.refused`` in the access cycle. The
+compare uses the fields that the access cycle will hold, which are the held ones or, when
+``i_rst_n`` is low in the setup cycle, the reset values. No write completes in a setup cycle, so
+nothing else can change them in between. In the access cycle only the registered results and
+``ENABLE`` are combined. The assertion ``p_value_judged_in_setup`` checks in every write of
+``DMTD_CTRL`` that the registered results equal the tests of the written value against the fields
+of the access cycle.
 
 The latest result is the handshake's output register, so no copy is kept. It reads 0 until the first
 result after a core reset. A read of ``DMTD_AVERAGE_LO`` copies bits 47:32 of the latest average into
@@ -268,8 +276,8 @@ Testbench
 
 The bench in ``dv/tts_dmtd`` runs each test in its own simulation with ``make test-tts_dmtd``. Its
 clocks are classes with a period, a phase, a frequency offset and Gaussian jitter, placed at 1 fs
-resolution, with the helper at f·N/(N+1). A register driver strobes ``i_reg`` as the APB slave does.
-The model is written from the interface specification. It predicts each phase within one helper
+resolution, with the helper at f·N/(N+1). A register driver strobes ``i_reg`` as the APB slave
+does, with the setup phase on ``i_setup`` in the cycle before. The model is written from the interface specification. It predicts each phase within one helper
 cycle of the true phase at the result's arrival, and the change per beat, the running phase, the
 window averages, the flags and the numbering bit for bit from the received phases.
 
@@ -350,6 +358,8 @@ Property                     Meaning
 ``p_started_in_run``         the run has started only while the core requests it
 ``p_running_after_idle``     the helper starts running only with an idle result handshake
 ``p_fields_stable``          the register fields never change while enabled
+``p_value_judged_in_setup``  the control refusals registered in the setup phase equal the tests of the
+                             written value against the fields of the access cycle
 ``p_fields_in_range``        the register fields stay in their ranges
 ``p_one_access``             the register port never writes and reads in one cycle
 ``p_data_stable``            the handshake's data holds while its request is up

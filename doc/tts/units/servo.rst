@@ -227,6 +227,14 @@ results from 0x348
 ``SERVO_FW_ERROR_HI``     ``SOURCE`` is not firmware, or an update is in flight or about to start
 ========================= =========================================================================
 
+The tests of the written value alone (``SOURCE`` of 3 and the two counts) are made in the setup
+cycle and registered, and so is the compare of the written ``SOURCE`` and ``ACTUATOR`` with the held
+ones. That compare uses the values of the access cycle, which are the held ones or, when
+``i_rst_n`` is low in the setup cycle, the reset values, because no write completes in a setup
+cycle. ``RUN``, the state and the firmware conditions are judged in the access cycle from flops.
+``a_value_judged_in_setup`` checks in every write that the registered results equal the tests of
+the written value of the access cycle.
+
 Assertions
 ----------
 
@@ -240,6 +248,8 @@ Assertion                        Checks
 ``a_integ_limit``                J' after its limit step is within ``SERVO_INT_LIMIT``
 ``a_out_limit``                  the output after its limit step is within ``SERVO_OUT_LIMIT``
 ``a_latency`` (multiplier)       a product arrives two cycles after its operands
+``a_value_judged_in_setup``      the refusals registered in the setup phase equal those of the
+                                 written value in the access cycle
 ``a_refused_changes_nothing``    a refused write leaves the control and counts unchanged
 ``a_mode_through_idle``          source and actuator are stable outside IDLE
 ``a_run_matches_state``          ``RUN`` reads 1 exactly when the state is not IDLE, except in the
@@ -262,7 +272,8 @@ Testbench
 
 The unit bench in ``dv/tts_servo`` drives the servo's own ports: DDMTD results, pulse stamps and
 register accesses, including the firmware error writes. It drives the register port as the APB slave
-does, with a setup cycle after every access. ``make test-tts_servo`` runs its tests,
+does, with the setup phase on ``i_setup`` in the cycle before each access and an idle cycle after
+it, so every access takes three cycles. ``make test-tts_servo`` runs its tests,
 each in its own simulation, and prints one result line per test. A fixed-point model, written from
 the specification and the timing above, predicts the register answer in every cycle and every
 output after every cycle, and the bench compares them in every test. ``o_dco_valid`` and

@@ -127,7 +127,12 @@ Registers
 ``mrl_tts_tod`` decodes the full 12-bit address, so an address of another region would be refused
 even if one reached it. The refusals of the specification are formed from the address, the written
 value and the state of the current cycle, and a write or read side effect happens only when the
-access is not refused. The commit refusal compares the shadow nanoseconds with S and tests the slew
+access is not refused. The tests of the written value alone (a zero increment or pulse width, S out
+of range, an unknown commit or slew command) are made in the setup cycle from ``i_setup`` and
+registered, together with whether the slew command is a start. The access cycle adds the state
+tests below from flops only, so the written value never reaches ``o_rsp.refused`` in that cycle.
+``p_value_judged_in_setup`` checks in every write that the registered results equal the tests of the
+written value of the access cycle, and the ``tod_step`` proof holds the same assertion. The commit refusal compares the shadow nanoseconds with S and tests the slew
 remainder. The slew start refusal compares twice the rate with the increment, which avoids
 rounding of I/2. The ``TOD_SECOND`` refusal includes the servo step strobe of the same cycle.
 
@@ -145,8 +150,7 @@ The unit runs on ``i_clk`` at 125 MHz. Its longest internal paths are the three 
 sums and their selection into the time registers, and the slew amount through the addend sum and
 its clamp. Three inputs start paths that end in this unit: the servo step offset, which runs
 through the normalization adders into the step register, the servo rate into the addend, and the
-written value, which reaches the step register only through the final selection and leaves as the
-commit refusal on ``o_pslverr`` without a register. The servo step strobe also reaches the step
+written value, which reaches the step register only through the final selection. The servo step strobe also reaches the step
 register only through the final selection. The step offset and the strobe come from flops of the
 servo, and the written value and the ``TOD_SECOND`` write leave the unit again on
 ``o_second_wdata`` and ``o_second_write`` toward the servo's range test. Their margin depends on
@@ -226,6 +230,8 @@ Property                        Meaning
 ``p_addend_model``              the addend follows its formula with the clamp at zero
 ``p_jump_clear``                the step register is zero when nothing is pending
 ``p_servo_step_range``          a servo step lies within one second (input check)
+``p_value_judged_in_setup``     the value refusal registered in the setup phase equals the test of
+                                the written value in the access cycle
 ``p_pps_width``                 an edge loads the pulse counter with the width
 ``p_edge_only_when_low``        an edge only follows a low pulse
 ``p_settings_in_range``         S, the increment and the width stay in their accepted ranges
