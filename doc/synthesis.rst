@@ -956,7 +956,7 @@ Each row sums the instance with its submodules. The top level adds 689 cells of 
 
 After pre-placement buffering the worst setup slack is 0.086 ns and no endpoint fails. Only the four
 stamp windows are inside the 0.8 ns margin, since their bounds are far shorter than a cycle. The
-worst other endpoint is ``o_pslverr`` at 0.205 ns, from ``i_rst_n`` through the region strobes
+worst other endpoint is ``o_pslverr`` at 0.662 ns, from ``i_rst_n`` through the region strobes
 and the state refusals, which runs from port to port within one cycle. ``i_pwdata`` no longer
 reaches ``o_pslverr``, because every region registers its value refusals in the setup phase. Before buffering the worst setup slack is 0.080 ns,
 at the same windows. The servo makes the range test of a step in the commit cycle and registers it

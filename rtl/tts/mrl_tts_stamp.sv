@@ -81,6 +81,7 @@ module mrl_tts_stamp
   logic        [TS_LEVEL_W-1:0] threshold_new;
   logic        [TS_LEVEL_W-1:0] threshold_setup;
   logic                         value_refused_r;
+  logic                         write_refused;
   logic                         refused;
   logic                         write;
   logic                         pop;
@@ -344,24 +345,16 @@ module mrl_tts_stamp
   end
 
   // Refuse unknown addresses, read-only writes and thresholds outside 1 to 16
-  always_comb begin
-    refused = 1'b0;
-    if (i_reg.write || i_reg.read) begin
-      if (!known) begin
-        refused = 1'b1;
-      end else if (i_reg.write && read_only) begin
-        refused = 1'b1;
-      end else if (i_reg.write && offset == OFFSET_CTRL) begin
-        refused = value_refused_r;
-      end
-    end
-  end
+  // The judgement uses flops only, and the strobes are applied last, so that the strobes reach
+  // o_pslverr through few gates. Read data needs no gate, because it is 0 at an unknown address.
+  assign write_refused = !known || read_only || (offset == OFFSET_CTRL && value_refused_r);
+  assign refused = (i_reg.write && write_refused) || (i_reg.read && !known);
 
-  assign write = i_reg.write && !refused;
-  assign pop = i_reg.read && !refused && offset == OFFSET_POP;
+  assign write = i_reg.write && !write_refused;
+  assign pop = i_reg.read && known && offset == OFFSET_POP;
   assign clear = write && offset == OFFSET_STATUS && i_reg.wdata[STATUS_OVERFLOW];
 
-  assign o_rsp.rdata = refused ? '0 : rdata;
+  assign o_rsp.rdata = rdata;
   assign o_rsp.refused = refused;
 
   // Write the registers. A write of the correction wins over its use by a pulse in the same cycle.

@@ -78,7 +78,7 @@ setup cycle, and ``o_prdata`` comes from the read data register. A write complet
 state, so ``o_pslverr`` of a write is the registered value refusal of its region, or the region's
 state refusal, passed through the region multiplexer in the access cycle. The only ports that reach
 ``o_pslverr`` in the same cycle are ``i_psel``, ``i_penable`` and ``i_rst_n``, through the region
-strobes. After the buffering of ``make synth-tts`` the worst of them is ``i_rst_n`` with 0.205 ns
+strobes. After the buffering of ``make synth-tts`` the worst of them is ``i_rst_n`` with 0.662 ns
 of slack at the slow corner, and no path runs from ``i_pwdata``, ``i_pstrb``, ``i_paddr`` or
 ``i_pwrite`` to ``o_pslverr``.
 

@@ -256,7 +256,9 @@ The region decodes bits 7:2 of the address. It answers in the cycle of the acces
 formed from the registers, the head of the FIFO and the holding registers, and with the refusal of an
 unknown address, of a write to a read-only register and of a threshold outside 1 to 16. The threshold
 test is made in the setup cycle and registered, and ``a_value_judged_in_setup`` checks that it equals
-the test of the written value in the access cycle. Unused bits
+the test of the written value in the access cycle. The refusal is formed from flops and gated with
+the strobes last. The read data is not gated with it, because it is 0 at an unknown address, and
+the APB slave takes read data only from an accepted read. Unused bits
 read as 0. A write of ``PULSE_CORR`` wins over the clear by a pulse in the same cycle.
 
 Verification
