@@ -90,74 +90,63 @@ Missed or unmeasured targets
        32 PRNs detected is not measured. The figures are from ``make test-acq`` at seed 1. A run of this test alone gives slightly different ones,
        because the capture start index depends on the tests before it.
    * - Timing at 81.84 MHz, slow corner
-     - Met before placement. ``make synth`` on this release's sources gives 1.396 ns of worst setup
-       slack after pre-placement buffering and no endpoint under the 1.222 ns margin. No placed timing
-       of the whole design meets setup (``pnr.mrl_top``).
+     - Met before placement. ``make synth`` on this release's sources gives 2.153 ns of worst setup
+       slack after pre-placement buffering and no endpoint under the 1.222 ns margin. After global
+       route every baseband unit but ``mrl_corr`` meets setup, and only ``mrl_fe`` was routed to
+       the end (``make pnr``, rows below).
    * - Area
-     - Met. ``make synth`` gives 460,243 cells and 57,390 flops against the target of 520,000 cells,
+     - Met. ``make synth`` gives 461,078 cells and 57,457 flops against the target of 520,000 cells,
        with the flow's default ``SYNTH_MEMORY_MAX_BITS`` and no flop array over 4,096 bits.
-   * - ``pnr.mrl_fe``
-     - ``make pnr UNIT=mrl_fe`` on 20 December 2026, with the read data register, routed with no
-       DRC or antenna violation and met setup at both corners (1.857 ns slow, 4.296 ns fast), so the
-       −1.715 ns of the earlier run on the 64 ``o_snap_rd_data`` outputs is gone. Hold still misses
-       after the final stage, by 0.122 ns at the slow corner (total −0.827 ns, worst at an address
-       pin of the 512x64 macro fed from ``u_snap_ctrl/write_addr_r``) and by 0.017 ns at the fast
-       corner, whose endpoints were not read from the reports. The earlier run missed by 0.010 ns
-       at the same kind of pin. The hold repair of the flow ends
-       before detailed routing, so it leaves too little margin at these macro pins.
-   * - ``pnr.mrl_time``
-     - ``make pnr UNIT=mrl_time`` on the sources that synthesis reads in this release misses setup at the slow corner after
-       global route by 0.142 ns at ``u_pps/commit_refused_r`` and by under 0.005 ns at
-       ``u_pps/commit_apply_r`` (first attempt on these sources). Both paths run from the cycle
-       counter through the edge compare of the running schedule into the registered commit judge,
-       which is not among the 20 worst endpoints of ``make synth-unit UNIT=mrl_time`` after
-       buffering (2.51 ns or more). Hold is met at both corners.
-       Detailed routing was in its second optimization pass when this was written, so DRC, antenna
-       and final timing figures are missing.
-   * - ``pnr.mrl_csr``
-     - Setup is not met at the slow corner at 9 endpoints after global route (worst −0.189 ns, from
-       ``i_paddr`` to ``o_prdata``). The run used the register block before its read data register,
-       which removes that combinational path. Detailed routing was stopped in its first pass for lack
-       of time.
+   * - ``make pnr`` as a whole
+     - Not met and not run as one command. Only ``mrl_fe`` finished, and it met every target. The
+       other units were laid out one by one with ``NUM_CORES=2``, up to nine at once on 8 cores,
+       and were stopped in detailed routing or earlier when the session ended, so their DRC,
+       antenna and final timing figures are missing. On this platform pin access alone takes up to
+       half an hour per call for a unit of 40,000 cells on two loaded cores, and detailed routing
+       several hours. The layout document (Results) gives every figure.
+   * - ``pnr.mrl_csr``, ``pnr.mrl_time``, ``pnr.mrl_ffe``, ``pnr.mrl_loop``
+     - Setup and hold met at both corners after global route, with thin setup slack at the slow
+       corner: 0.007 ns (``mrl_csr``, APB inputs to ``o_pslverr``), 0.185 ns (``mrl_time``),
+       0.161 ns (``mrl_ffe``) and 0.073 ns (``mrl_loop``). Detailed routing had not finished, so
+       the routed timing is unknown. ``mrl_csr`` and ``mrl_loop`` ran with the first version of the
+       hold repair after global route, which did not keep the setup margin.
    * - ``pnr.mrl_corr``
-     - Not laid out alone, for lack of time. It is 137,555 cells (``make synth-unit UNIT=mrl_corr``).
-   * - ``pnr.mrl_loop``
-     - ``make pnr UNIT=mrl_loop`` on the shipped sources on 20 December 2026 met setup and hold at
-       both corners through global route (setup 0.035 ns slow and 2.943 ns fast, hold 0.501 ns slow
-       and 0.143 ns fast, die 1.44 mm square). Detailed routing had not finished when these figures
-       were written, so DRC and antenna counts and the final timing are not known.
+     - Setup missed at the slow corner after global route by 0.258 ns (total −5.243 ns) at
+       ``start_index_r`` of channel 3, at the reduced size of 4 channels on 2 lanes. The first
+       version of the second hold repair put delay cells on a path that is both the hold path from
+       ``i_bb_index`` (0.3 ns minimum input delay against 1.4 ns of clock latency) and part of the
+       long path into the register. The current version keeps the setup margin, but was not run on
+       this unit. Detailed routing had not finished.
+   * - ``pnr.mrl_tts``
+     - Missed on the sources before this release's last change of the core. After global route,
+       setup misses by 2.250 ns at the slow corner from ``i_pwdata`` to ``o_pslverr`` (3.2 ns of
+       port budget) and a few ``o_prdata``, ``o_irq`` and ``o_dco_valid`` outputs by up to about
+       0.2 ns, and hold misses at the first flops of both pulse synchronizers by 1.334 ns slow and
+       0.883 ns fast. The hold repair cannot add the 1.3 ns that the 0.4 ns window needs after the
+       clock tree's 1.6 ns of latency: neither the margin repair nor the repair to zero slack of
+       ``syn/pnr/grt_repair.tcl`` changed it. This release judges the written-value refusal in the
+       setup phase, so no path runs from ``i_pwdata`` to ``o_pslverr`` in ``make synth-tts``
+       (worst to ``o_pslverr`` 0.662 ns from ``i_rst_n`` before placement), and on those sources the
+       layout reached clock tree synthesis with −0.588 ns of setup slack at the slow corner, where
+       the earlier sources had −2.214 ns (layout document, Results). The windows need a delay chain
+       matched to the clock tree, placed by hand or by a dedicated repair, which was not tried.
    * - ``pnr.mrl_acq``
-     - Not laid out alone, for lack of time. With both FFT engines and the check it is about 203,000
-       cells in the full ``make synth``.
-   * - ``pnr.mrl_fft``
-     - ``make pnr UNIT=mrl_fft`` on the shipped sources on 20 December 2026 met setup and hold at
-       both corners through clock tree synthesis (setup 1.700 ns slow and 5.904 ns fast, hold
-       0.223 ns slow and 0.200 ns fast, die 1.92 mm square). Global route had not finished when
-       these figures were written.
-   * - ``pnr.mrl_ffe``
-     - ``make pnr UNIT=mrl_ffe`` on the sources that synthesis reads in this release misses setup at the slow corner after
-       global route by up to 0.291 ns at 12 endpoints (total −1.531 ns), every one an output reached
-       from a unit input (worst ``i_result`` to ``o_refusal``), where the chip-port budgets of a unit
-       run leave 4.887 ns. Inside the design these ports connect to other units, not to pads. The
-       fast corner and hold are met. Detailed routing was in its second optimization pass when this was
-       written, so DRC, antenna and final timing figures are missing.
+     - Laid out whole (231,233 cells with 25 macros, die 15.8 mm²) up to clock tree synthesis only,
+       where setup misses by 2.628 ns at the slow corner (total −313.534 ns), worst on the
+       ``o_result`` port read from the result table macro, which with the chip-port budget at a unit
+       port and the wires of a 4 mm die has too little time. Registering that port, or laying out
+       the unit with its macros placed near the port, was not tried. At the speed of this
+       platform's router the whole unit needs far longer than a session, and a hierarchical layout
+       with the transform as a hard block was not tried.
+   * - Hold at SRAM pins after routing
+     - The first layout of ``mrl_fe`` in this release repeated the earlier miss (hold −0.122 ns
+       slow, −0.017 ns fast at the snapshot macros' address pins). The second hold repair after
+       global route (0.45 ns) mended it in ``mrl_fe`` (0.366 ns and 0.170 ns). No other unit with
+       macros was routed to the end, so the margin is shown on that unit only.
    * - ``pnr.mrl_top``
-     - ``make pnr UNIT=mrl_top`` (the whole design, from the top file list) was started on
-       20 December 2026 on the sources as they stood before the last area cuts (563,766 cells in its
-       own synthesis step, 1,859 s). The floorplan took 1,301 s and made a die of 5.64 mm by 5.64 mm
-       at 40% utilization, with −0.023 ns of setup slack at the slow corner. Placement took about
-       2 h 30 min on 2 cores. After placement the slow corner misses setup by 5.737 ns (total
-       −3,059 ns) and hold by 0.354 ns, and the fast corner has 0.458 ns of setup slack and misses
-       hold by 0.118 ns. The wires across the die make paths between units that the unit runs do
-       not see, so the whole design needs a floorplan with its units placed as regions, which was
-       not tried. Clock tree synthesis was still running when these figures were written.
-       A second run on 20 and 21 December 2026, on the sources before this release's changes and
-       with the whole design packed at 60% utilization, a placement density of 0.68 and twice the
-       macro placer's wire-length weight, made a die of 4.36 mm by 4.36 mm (floorplan: 0.031 ns of
-       setup slack at the slow corner, hold −0.728 ns). Global placement alone took 7,128 s on 2 cores
-       and left −6.38 ns of setup slack (total −4,488 ns), worse than the looser floorplan, so the
-       setting was not kept. Registering the outputs of each unit that feed another unit through
-       logic was not done, and the run was stopped after global placement.
+     - The whole design is not laid out as one block. Earlier whole-design runs stopped after
+       global placement with −5.737 ns of setup slack at the slow corner; the requirements allow the
+       unit-by-unit layout above instead.
    * - CI time against the half-hour aim
      - The requirements aim at half an hour for CI once every unit runs at the top level. ``taskset
        -c 0,1 bash .ci/run`` on this release's RTL, benches and proofs took 1,574 s (26 minutes) on
@@ -338,18 +327,30 @@ Weaknesses and untested paths
      - The header carries no access types, so ``scripts/check_regs.py`` compares offsets, fields,
        reset values and stated constants only. Access is checked at the pins by ``top.reg_readback``
        and ``top.reg_refusal``.
+   * - Weak handover idle command
+     - The ``CMD_IDLE`` of a weak handover now carries the start engine's command in every field but
+       the op, channel and tag, instead of zeros, to take the run checks off the ``o_cmd`` cone.
+       ``mrl_corr`` acts on an idle command by its op, channel and tag only. That it never uses the
+       other fields of an idle (``start_index`` is copied while the channel is idle and reloaded by
+       the next start) was read in the correlator's RTL, not proven, and the top and end-to-end
+       benches pass with it.
+   * - Early edge compare of the PPS commit judge
+     - ``commit_fire_r`` holds the edge compare of the next cycle without the write strobe, so it is
+       exact only in the two commit cycles that read it. The formal lemma and
+       ``p_commit_judged_ahead`` state it for those cycles only.
    * - Item
      - Reason
    * - Size
-     - ``make synth-tts`` gives 60,272 cells and 5,622 flops with five 64x22 SRAM macros
-       (1.02 mm² before placement), against the plan's budget of about 20,000 cells. The servo's shared multiplier and sequencer (about 17,000 cells),
+     - ``make synth-tts`` gives 59,546 cells and 5,633 flops with five 64x22 SRAM macros
+       (1.01 mm² before placement), against the plan's budget of about 20,000 cells. The servo's shared multiplier and sequencer (about 17,000 cells),
        the timestamp arithmetic with its extrapolation multiplies and the time-of-day counter's
        parallel carry paths are the largest parts. No area target is set by the requirements.
    * - Timestamp FIFO in SRAM
      - The 16 entries of 105 bits exceed the 1,024-bit limit for flops, so they sit in five 64x22
        macros, of which 16 words are used. The macros take 196,992 um², more than the 191,000 um² of
        the flop FIFO they replace. Before layout the macros' data inputs miss hold by up to 0.506 ns,
-       which the layout's hold repair must fix. No layout of the core was run.
+       which the layout's hold repair must fix. After global route of the core these inputs met hold;
+       the only hold misses left were the pulse windows.
    * - Clock constraints
      - The constraints bound each crossing by one period of the receiving clock with
        ``set_max_delay -ignore_clock_latency`` instead of ``set_clock_groups -asynchronous``,
@@ -357,8 +358,8 @@ Weaknesses and untested paths
        ``i_pps_in`` are held to windows at the first flops of their synchronizers, with clock
        latency included (interface specification, Timing constraints). ``make synth-tts`` meets the
        windows, but its clocks are ideal and it checks only their data part. The layout of the core
-       (``make pnr``) reads the same constraints and checks the windows with clock latency, see the
-       layout row of this table. Two matchings are layout
+       (``make pnr``) reads the same constraints and checks the windows with clock latency. The pulse
+       windows miss hold there (``pnr.mrl_tts`` in the targets table). Two matchings are layout
        requirements that no constraint checks. The delays of ``i_clk`` and ``i_clk_ref`` to the
        DDMTD's sampling flops are false paths, and every fine receive stamp (within 1 ns) depends on
        them. The quarter-cycle bound of pulse stamps needs equal offsets of ``i_pps_in`` at its two
@@ -442,6 +443,17 @@ Weaknesses and untested paths
        first run against the design, to a bound of one beat's drift, because a result is up to one
        beat old when it is read. This is a change of the bench's reference, not of a figure of the
        specification.
+   * - Write refusal judged in the setup phase
+     - Each register region judges the written value in the APB setup phase and relies on APB4's
+       rule that the address, data and strobes hold into the access phase, which the slave assumes
+       (``p_held_from_setup``) and the assertions check against the old rule. No test writes
+       ``DMTD_CTRL`` or ``SERVO_CTRL`` with its setup phase in reset, where the refusal depends on
+       the reset values. The servo unit bench now takes three cycles per access, which merges two
+       cases of its cancel test. The stamp region's read data is no longer zero outside reads; the
+       slave uses it only for accepted reads.
+   * - First synchronizer flop without reset
+     - The first flop of every synchronizer samples its input during reset. A bench that leaves a
+       synchronized input unknown during reset sees the unknown one cycle earlier than before.
    * - Receive marks in the first cycles after a core reset
      - The rule that a receive or pulse mark in the first 4 cycles after the core reset is ignored
        cannot be seen at the pins, because ``TS_CTRL`` resets with those sources off, so the top-level

@@ -258,3 +258,194 @@ parsed, and with 2 when every section is there but a target is missed. The targe
 routed (the router stops otherwise), no router DRC violation, no antenna violation, no negative
 setup or hold slack at either corner after the final stage, and a minimum and a maximum delay on
 every port.
+
+Results
+-------
+
+The runs below were made on 3 January 2027 with ``make pnr UNIT=<unit> NUM_CORES=2``, each on a
+clean clone of the sources of that time, up to nine at once on an 8-core machine (load average 15
+to 20), so the wall times are long. Only ``mrl_fe`` finished. The others were stopped in detailed
+routing or earlier, when the session ended. Which sources and which version of
+``syn/pnr/grt_repair.tcl`` each run used is given in the table. The first version repaired hold to
+0.45 ns after global route without keeping the setup margin and had no repair to zero slack. The
+last change of the configuration (the second hold repair keeps the setup margin, and a repair to
+zero slack follows) came after the ``mrl_fe``, ``mrl_csr``, ``mrl_corr`` and ``mrl_loop`` runs had
+passed global route, so those four were not run again with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 12 56
+
+   * - Unit
+     - Sources, hook
+     - Last stage
+     - Outcome
+   * - ``mrl_fe``
+     - this release, first hook
+     - finish
+     - Every target met: routed with no DRC or antenna violation, setup 1.216 ns slow and 4.109 ns
+       fast, hold 0.366 ns slow and 0.170 ns fast, every one of 266 ports with both delays. 6,234
+       cells, 41.7 % utilization, die 1,852,390 µm², 3.970 mW slow and 6.450 mW fast.
+   * - ``mrl_csr``
+     - this release, first hook
+     - grt
+     - Setup 0.007 ns slow and 2.803 ns fast after global route, hold 0.712 ns and 0.373 ns.
+       Detailed routing was in its second iteration with 22,939 violations after 2 h 30 min.
+   * - ``mrl_time``
+     - this release, last hook
+     - grt
+     - Setup 0.185 ns slow and 3.001 ns fast, hold 0.942 ns and 0.423 ns after global route.
+       Detailed routing was in its first iteration (32,440 violations after the initial pass).
+   * - ``mrl_ffe``
+     - this release, last hook
+     - grt
+     - Setup 0.161 ns slow and 2.960 ns fast, hold 0.747 ns and 0.395 ns after global route.
+       Detailed routing was in its first iteration (31,368 violations after the initial pass).
+   * - ``mrl_loop``
+     - this release, first hook
+     - grt
+     - Setup 0.073 ns slow and 2.973 ns fast, hold 0.755 ns and 0.317 ns after global route.
+       Detailed routing was in its initial pass.
+   * - ``mrl_corr``
+     - this release, first hook
+     - grt
+     - Setup missed at the slow corner after global route by 0.258 ns (total −5.243 ns), at
+       ``start_index_r`` of channel 3: the second hold repair put three delay cells on a path from
+       ``i_bb_index`` that is also the long path into that register, and the routes after the
+       repair took the rest. Fast corner 3.236 ns, hold 0.834 ns and 0.401 ns. Detailed routing was
+       in its initial pass.
+   * - ``mrl_tts``
+     - before the setup-phase refusal, last hook
+     - grt
+     - Setup missed at the slow corner by 2.250 ns (total −101.379 ns), worst on ``i_pwdata`` to
+       ``o_pslverr``, the written-value refusal in the access cycle, which the port budgets leave
+       3.2 ns. The sources of this release judge that refusal in the setup phase, and that change
+       was not laid out. Hold missed by 1.334 ns slow and 0.883 ns fast at the first flops of the
+       pulse synchronizers, whose window the repair to zero slack did not reach. Fast setup
+       0.778 ns.
+   * - ``mrl_tts``
+     - this release, last hook
+     - cts
+     - After clock tree synthesis setup −0.588 ns slow (total −1.277 ns) and 1.179 ns fast, against
+       −2.214 ns slow on the earlier sources at the same stage. Hold missed at the pulse windows by
+       1.347 ns slow and 0.864 ns fast. Stopped in global route.
+   * - ``mrl_acq``
+     - this release, last hook
+     - cts
+     - 231,233 cells after clock tree synthesis, die 15.8 mm². After clock tree synthesis setup
+       misses by 2.628 ns at the slow corner (total −313.534 ns), worst on ``o_result`` from the
+       result table macro of ``u_results`` to the unit port, and has 2.765 ns at the fast corner.
+       Hold 0.374 ns and 0.200 ns. After placement the slow setup slack was −0.411 ns. Stopped in
+       global route.
+
+Worst setup and hold slack in ns after each stage of the runs of this release that reached global
+route, from ``corner_slack.rpt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 14 14 14
+
+   * - Unit
+     - Stage
+     - Setup, slow
+     - Setup, fast
+     - Hold, slow
+     - Hold, fast
+   * - ``mrl_fe``
+     - cts
+     - 2.182
+     - 4.275
+     - 0.208
+     - 0.200
+   * - ``mrl_fe``
+     - grt
+     - 0.632
+     - 4.068
+     - 0.803
+     - 0.449
+   * - ``mrl_fe``
+     - final
+     - 1.216
+     - 4.109
+     - 0.366
+     - 0.170
+   * - ``mrl_csr``
+     - cts
+     - 0.332
+     - 2.956
+     - 0.203
+     - 0.200
+   * - ``mrl_csr``
+     - grt
+     - 0.007
+     - 2.803
+     - 0.712
+     - 0.373
+   * - ``mrl_time``
+     - grt
+     - 0.185
+     - 3.001
+     - 0.942
+     - 0.423
+   * - ``mrl_ffe``
+     - cts
+     - 0.304
+     - 2.976
+     - 0.214
+     - 0.200
+   * - ``mrl_ffe``
+     - grt
+     - 0.161
+     - 2.960
+     - 0.747
+     - 0.395
+   * - ``mrl_loop``
+     - cts
+     - 0.300
+     - 3.025
+     - 0.303
+     - 0.200
+   * - ``mrl_loop``
+     - grt
+     - 0.073
+     - 2.973
+     - 0.755
+     - 0.317
+   * - ``mrl_corr``
+     - cts
+     - 0.303
+     - 3.325
+     - 0.396
+     - 0.200
+   * - ``mrl_corr``
+     - grt
+     - −0.258
+     - 3.236
+     - 0.834
+     - 0.401
+   * - ``mrl_tts``
+     - cts
+     - −2.214
+     - 0.974
+     - −1.308
+     - −0.877
+   * - ``mrl_tts``
+     - grt
+     - −2.250
+     - 0.778
+     - −1.334
+     - −0.883
+
+Stage wall times in seconds (synthesis, floorplan, placement, clock tree synthesis, global route,
+detailed route, finish): ``mrl_fe`` 16, 23, 81, 17, 369, 4,489, 230; ``mrl_csr`` 55, 52, 195, 73,
+3,028; ``mrl_time`` 194, 72, 409, 120, 1,592; ``mrl_ffe`` 365, 196, 735, 154, 2,405; ``mrl_loop``
+131, 70, 623, 383, 5,646; ``mrl_corr`` 114, 53, 422, 223, 5,433; ``mrl_tts`` 530, 193, 1,618, 325,
+5,838; the last ``mrl_tts`` 389, 147, 1,101, 483; ``mrl_acq`` 1,218, 434, 3,516, 2,004. Pin access took most of each global route, and the detailed router of ``mrl_fe`` still ran
+its antenna loop twice after the antenna margin of the hook.
+
+What was not run
+----------------
+
+No unit but ``mrl_fe`` was routed to the end in this release, so the other units have no DRC,
+antenna or final timing figures, and ``make pnr`` as a whole was not run. ``mrl_acq`` and the core on this release's sources were stopped after clock tree synthesis. The whole design is not laid out as one block. KLayout DRC and LVS were not
+run on any unit.

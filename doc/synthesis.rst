@@ -121,13 +121,11 @@ at macro pins are expected at this stage.
 Measured figures
 ----------------
 
-The figures below come from one call of ``make synth``, started on
-21 December 2026 at 13:03 UTC. The flow's synthesis step took 3,957 s of wall time on 2 cores
-(``taskset -c 2,3``) of a machine shared with other jobs at a load average of about 8, and the whole
-target 4,363 s.
-A later call on the current sources, which differ from those only in checker code that synthesis
-does not read, gave the same cell and flop counts and the same worst setup slack after buffering,
-in 1,479 s for the whole target with ``NUM_CORES=2`` on a lightly loaded machine.
+The figures below come from one call of ``make synth`` with ``NUM_CORES=2`` on 3 January 2027, on
+the sources of this release, which synthesis reads as they are on the release commit (``slang -E``
+with ``SYNTHESIS`` defined gives the same text). The machine ran several layouts at the same time
+(load average about 18 on 8 cores), and the whole target took 3,046 s of wall time, 2,618 s of them
+in the flow's synthesis step.
 
 Cells by unit (local cells of every module under each top-level instance, with the SRAM macros
 counted as one cell each), summed from the per-module statistics in ``build/synth/synth_stat.txt``:
@@ -141,44 +139,44 @@ counted as one cell each), summed from the per-module statistics in ``build/synt
      - Flops
      - Cell area (mm²)
    * - ``u_acq`` (with both FFTs and the cross-correlation check)
-     - 203,448
+     - 203,289
      - 20,196
-     - 2.927
+     - 2.928
    * - ``u_corr``
-     - 136,997
+     - 137,518
      - 22,751
-     - 2.493
+     - 2.500
    * - ``u_loop``
-     - 41,862
+     - 41,898
      - 6,091
-     - 0.729
+     - 0.728
    * - ``u_ffe``
-     - 31,246
+     - 29,401
      - 2,231
-     - 0.391
+     - 0.374
    * - ``u_time``
-     - 23,388
-     - 1,707
-     - 0.289
+     - 25,452
+     - 1,772
+     - 0.309
    * - ``u_csr``
-     - 16,291
+     - 16,509
      - 3,038
-     - 0.295
+     - 0.297
    * - ``u_fe``
      - 3,173
      - 339
      - 0.044
    * - ``mrl_top`` and small modules
      - 3,838
-     - 1,037
-     - 0.089
+     - 1,039
+     - 0.090
    * - Total
-     - 460,243
-     - 57,390
-     - 7.256
+     - 461,078
+     - 57,457
+     - 7.269
 
 The cell area leaves out the macros. The 31 SRAM macros add 4.103 mm², so the design takes
-11.36 mm² before placement, against the area target of 520,000 cells. ``mrl_fe`` and
+11.37 mm² before placement, against the area target of 520,000 cells. ``mrl_fe`` and
 ``mrl_fe_snap_ram`` are below the flow's keep size, so the cells of the snapshot read register are
 counted under ``mrl_top``.
 
@@ -232,8 +230,8 @@ Slow corner timing:
      - As mapped
      - After ``repair_design -pre_placement``
    * - Worst setup slack
-     - 1.760 ns
-     - 1.396 ns
+     - 2.240 ns
+     - 2.153 ns
    * - Total negative setup slack
      - 0
      - 0
@@ -247,16 +245,14 @@ Slow corner timing:
      - −0.728 ns
      - −0.728 ns
    * - Instances
-     - 460,243
-     - 503,793
+     - 461,078
+     - 504,900
 
 Every setup endpoint has more than the 1.222 ns margin (10% of the period), both as mapped and
-after buffering. The worst endpoint after buffering is ``o_pslverr`` at 1.396 ns, reached from
-``u_acq.u_results/ffe_prn_r`` through the handover request check of ``u_ffe`` and the response
-multiplexer of ``u_csr``, which is the refusal of a ``HO_REQUEST`` write. The next endpoints, at
-2.71 ns, are the snapshot read register of ``u_fe`` and the code phase registers of the handover
-start in ``u_ffe``. Hold at the macro inputs fails by up to
-0.728 ns before clock tree synthesis (1,424 endpoints as mapped), as explained above, and is left to
+after buffering. The worst endpoint after buffering is ``o_pslverr`` at 2.153 ns, reached from
+``i_pwdata`` through the register decode and the response multiplexer of ``u_csr``. The next
+endpoints, at 2.50 ns, are the command registers of the correlator channels. Hold at the macro inputs fails by up to
+0.728 ns before clock tree synthesis (1,425 endpoints as mapped), as explained above, and is left to
 the hold repair of the layout.
 
 PPS commit refusal
@@ -936,48 +932,45 @@ Both timing steps also write ``windows.rpt`` with the minimum and maximum slack 
 add the count of missed windows to ``summary.rpt``. The constraints stop the run when a window's
 first flop is not found, and ``make synth-tts`` fails when a window is missed or has no timed path.
 
-The figures below come from one ``make synth-tts`` on the shipped sources.
+The figures below come from one ``make synth-tts`` on the sources of this release, run on
+3 January 2027.
 
 ============================== ======== ============ ===========================================
 Instance                       Cells    Area (um²)   Contents
 ============================== ======== ============ ===========================================
-``u_dmtd``                     7,036    101,300      samplers, deglitchers (3,487), phase and
-                                                     averages (3,549)
-``u_tod``                      15,387   185,400      registers (2,836) and counter (12,551)
-``u_stamp``                    19,584   485,400      stamp arithmetic, phase extrapolation,
+``u_dmtd``                     7,128    102,200      samplers, deglitchers, phase and averages
+``u_tod``                      15,707   189,200      registers and counter
+``u_stamp``                    18,633   479,700      stamp arithmetic, phase extrapolation,
                                                      staging, shared adder, FIFO with 5 macros
-``u_servo``                    17,027   226,100      registers and states (6,416), filter
-                                                     program (5,429) and multiplier (5,182)
-``mrl_tts`` total              59,723   1,009,000    5,624 flops, five RM_IHPSG13_2P_64x22 macros
+``u_servo``                    17,352   229,600      registers and states, filter program and
+                                                     multiplier
+``mrl_tts`` total              59,546   1,012,400    5,633 flops, five RM_IHPSG13_2P_64x22 macros
                                                      (196,992 um²)
 ============================== ======== ============ ===========================================
 
-Each row sums the instance with its submodules. The top level adds 689 cells of APB slave and glue.
+Each row sums the instance with its submodules. The top level adds 726 cells of APB slave and glue.
 
-After pre-placement buffering the worst setup slack is 0.086 ns and no endpoint fails. Only the four
-stamp windows are inside the 0.8 ns margin, since their bounds are far shorter than a cycle. The
-worst other endpoint is ``o_pslverr`` at 0.662 ns, from ``i_rst_n`` through the region strobes
+The worst setup slack is 0.196 ns, both as mapped and after pre-placement buffering, and no endpoint
+fails. Five endpoints are inside the 0.8 ns margin: the four stamp windows, whose bounds are far
+shorter than a cycle, and ``o_pslverr`` at 0.662 ns, from ``i_rst_n`` through the region strobes
 and the state refusals, which runs from port to port within one cycle. ``i_pwdata`` no longer
-reaches ``o_pslverr``, because every region registers its value refusals in the setup phase. Before buffering the worst setup slack is 0.080 ns,
-at the same windows. The servo makes the range test of a step in the commit cycle and registers it
-(servo design document, States), so the step reaches the time of day from flops. The worst path
-into the step register of the time of day (``jump_subsec_r`` and ``jump_adjust_r`` of
-``u_tod/u_count``) then has 1.889 ns, and the worst into the registered range test
-(``u_servo/step_fits_r``) 2.684 ns. Hold misses by up to 0.506 ns at
-122 data inputs of the FIFO macros, which the layout's hold repair must fix. This miss is listed in
-the known issues.
+reaches ``o_pslverr``, because every region registers its value refusals in the setup phase. The
+servo makes the range test of a step in the commit cycle and registers it (servo design document,
+States), so the step reaches the time of day from flops. Hold misses by up to 0.506 ns after
+buffering (126 endpoints as mapped), nearly all at data inputs of the FIFO macros, which the
+layout's hold repair fixes (known issues).
 
 Every window is met. The clocks are ideal here, so the slacks cover only the data part of each
-window, and the clock latencies are left to a layout (listed in the known issues).
+window, and the clock latencies are left to the layout, where the pulse windows miss (known issues).
 
 =============== ================================================ =========== ===========
 Window          First flop                                       Min slack   Max slack
 =============== ================================================ =========== ===========
-``rx_rise``     ``u_stamp/u_rx.u_rise_sync.stage_r[0]``          0.426 ns    0.400 ns
-``rx_fall``     ``u_stamp/u_rx.u_fall_sync.first_r``             0.426 ns    0.400 ns
-``pulse_rise``  ``u_stamp/u_pulse.u_rise_sync.stage_r[0]``       0.180 ns    0.086 ns
-``pulse_fall``  ``u_stamp/u_pulse.u_fall_sync.first_r``          0.180 ns    0.086 ns
+``rx_rise``     ``u_stamp/u_rx.u_rise_sync.stage_r[0]``          0.327 ns    0.522 ns
+``rx_fall``     ``u_stamp/u_rx.u_fall_sync.first_r``             0.327 ns    0.522 ns
+``pulse_rise``  ``u_stamp/u_pulse.u_rise_sync.stage_r[0]``       0.061 ns    0.196 ns
+``pulse_fall``  ``u_stamp/u_pulse.u_fall_sync.first_r``          0.061 ns    0.196 ns
 =============== ================================================ =========== ===========
 
-The slacks are those after buffering. Before it the maximum slack of the two pulse windows is
-0.080 ns, and the others are the same.
+The slacks are those after buffering, and they are the same as mapped. The first flop of each
+synchronizer has no reset, so its D pin is driven by the input net alone.

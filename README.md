@@ -87,7 +87,7 @@ OpenROAD-flow-scripts with the IHP SG13G2 kit in `$PDK_ROOT`.
 | `make test-ffe-stats` | 1,000 handover trials at 42 dB-Hz with a fresh seed beside `ffe.handover_rate`, with 95% intervals and the summed-product comparison |
 | `make synth` | synthesis of the full design and static timing at the slow corner (`make synth-unit UNIT=name` for one unit alone, `make synth-acq` for the acquisition engine) |
 | `make gate-sim` | a directed test of the synthesized netlist from X in Icarus |
-| `make pnr UNIT=mrl_fe` | layout of one unit, or of the whole design with `UNIT=mrl_top`, with the stock OpenROAD flow |
+| `make pnr` | layout of every unit with the stock OpenROAD flow, several at once (`UNIT=name` for one unit alone) |
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs its packages and runs
 `make lint`, `make elab`, `make test`, `make formal` and `make mutants`, printing the time of each
@@ -129,9 +129,9 @@ figure. The known issues list every missed target and open weakness. The figures
 | Test suite | all pass | 213 passed, 0 failed, with 4 failing tests listed in the known issues (`ffe.handover_rate`, `acq.strong_with_weak_1ms`, `tts.helper_mismatch`, `tts.dmtd_sweep`), in the 2-core CI run below | `make test` |
 | Planted faults (30 mutants) | every one killed, at most two waived | 26 killed, 3 proven equivalent by `make formal` (rows 7, 13 and 19, row 19 at a reduced FFT size, listed; rows 7 and 13 judged by their proofs alone), 1 waived as equivalent (row 17) | `make mutants` |
 | CI on 2 cores | half an hour (the requirements' aim); 45 minutes is the CI machine's bound | 1,574 s (26 minutes), exit 0, within the aim by 226 s: lint 11 s, elab 7 s, test 997 s, formal 161 s, mutants 395 s, with two simulations on the machine's other cores; the two releases before took 2,200 s and 3,608 s, over the aim (listed) | `taskset -c 0,1 bash .ci/run` |
-| Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 460,243 cells, 57,390 flops, 31 SRAM macros, 11.36 mm²; setup met after pre-placement buffering, worst 1.396 ns at `o_pslverr`, no endpoint under the 1.222 ns margin | `make synth` |
-| Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on this release's `make synth` netlist, with the PPS edge in the predicted cycle, 1,266 cycles, 819 s with the compile | `make gate-sim` |
-| Layout, unit by unit and whole | routed, no DRC, no negative setup or hold slack | `mrl_fe` routed with no DRC or antenna violation, setup met, hold −0.122 ns at the slow corner (listed); `mrl_loop` through global route with setup and hold met at both corners (0.035 ns slow setup); `mrl_fft` through clock tree synthesis with both met; on this release's sources `mrl_time` and `mrl_ffe` through global route with hold met and setup missed at the slow corner by 0.142 ns (commit judge) and 0.291 ns (input-to-output paths), both listed, detailed routing unfinished; the whole design placed, −5.737 ns setup at the slow corner after placement (listed); other units not laid out | `make pnr` |
+| Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 461,078 cells, 57,457 flops, 31 SRAM macros, 11.37 mm²; setup met after pre-placement buffering, worst 2.153 ns at `o_pslverr`, no endpoint under the 1.222 ns margin | `make synth` |
+| Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on this release's `make synth` netlist, with the PPS edge in the predicted cycle, 1,266 cycles, 323 s with the compile | `make gate-sim` |
+| Layout, unit by unit (the correlator at 4 channels on 2 lanes, the core whole) | every net routed, no DRC, no negative setup or hold slack at either corner | `mrl_fe` met every target (setup 1.216 ns, hold 0.170 ns worst); `mrl_csr`, `mrl_time`, `mrl_ffe` and `mrl_loop` met setup and hold at both corners after global route and were stopped in detailed routing; `mrl_corr` missed setup by 0.258 ns after global route; `mrl_tts` missed setup by 2.250 ns and hold by 1.334 ns (pulse windows) after global route on the sources before its last change, and setup by 0.588 ns and hold by 1.347 ns after clock tree synthesis on this release's; `mrl_acq` missed setup by 2.628 ns after clock tree synthesis; `make pnr` as a whole not run (all listed) | `make pnr UNIT=<unit>` |
 
 The test, formal, mutant and CI rows come from one run of `taskset -c 0,1 bash .ci/run` on this
 release's RTL, benches and proofs on 21 December 2026, before the document commits. This release
@@ -216,8 +216,9 @@ handshake and RAM wrappers in `rtl/common`.
 
 ### Measured results
 
-Each figure below comes from the make target named beside it, run on 21 December 2026 on the
-shipped sources. A target is the requirements' or the plan's figure, as named.
+Each figure below comes from the make target named beside it. The synthesis figure was measured on
+3 January 2027 on this release's sources, the others on 21 December 2026 on the sources of that day,
+whose tests pass on this release's sources. A target is the requirements' or the plan's figure, as named.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
@@ -238,7 +239,8 @@ shipped sources. A target is the requirements' or the plan's figure, as named.
 | Each reset alone in mid-traffic | as specified, first access after it served | core, helper and reference resets (`tts.reset_core`, `tts.reset_helper`, `tts.reset_ref`) | `make test-tts` |
 | Core reset as a DDMTD run starts | first access served, no result while disabled, no assertion fired | core resets 0 to 7 cycles after an enable while the helper starts its run, then a new run after the next enable (`tts_dmtd.reset_core_start`) | `make test-tts_dmtd` |
 | New DDMTD fields written right after a disable | every write accepted, no result of a withdrawn run, no assertion fired | new fields two cycles after a disable that follows an enable by two cycles, and after a disable, an enable and a disable 12, 14 and 18 cycles after an enable, each at 40 helper phases over a whole helper cycle; a new run on the new fields checked against the model in every fifth round (`tts_dmtd.fields_after_disable`) | `make test-tts_dmtd` |
+| Servo step against second-length writes | step on the specified cycle, a write in the strobe cycle refused, the range test on the S of the strobe cycle | steps in the firmware and pulse modes with T(p+2) checked each cycle, `TOD_SECOND` writes completing 4 cycles before to 4 after the strobe (only the strobe cycle refused), steps at and beside the range limit with S changed just before, and commit steps and sets in the strobe cycle (`tts.servo_step`, `tts.step_second_write`, `tts.step_second_range`, `tts.step_commit`) | `make test-tts` |
 | Servo against a floating-point filter | within the bound derived from the loop | worst 0.90 against 5.91 (2^-16 cycle), same settling (`tts_servo.response_dmtd`); every output bit-exact to the fixed-point model (`tts_servo.exact_*`) | `make test-tts_servo` |
 | Proofs | pass | handshake across either reset (PDR), timestamp FIFO (k-induction), time-of-day step and its carry-save sums (k-induction) | `make formal` |
 | Planted faults | every one killed | 10 of 10 rows of the core killed | `make mutants` |
-| Synthesis, slow corner, 125 MHz | no negative slack | 60,272 cells, 5,622 flops, five SRAM macros, 1.02 mm²; setup missed by 1.827 ns at 35 endpoints after buffering, on the step path from the second length through the servo into the time of day (listed); the four stamp windows of the receive toggle and `i_pps_in` met, worst slack 0.086 ns, with ideal clocks that leave their clock latencies to a layout (listed); every other endpoint above the 0.8 ns margin | `make synth-tts` |
+| Synthesis, slow corner, 125 MHz | no negative slack | 59,546 cells, 5,633 flops, five SRAM macros, 1.01 mm²; setup met after buffering, worst 0.196 ns at the pulse windows, with ideal clocks that leave their clock latencies to the layout (listed); the other endpoint under the 0.8 ns margin is `o_pslverr` at 0.662 ns from `i_rst_n`, and no path runs from `i_pwdata` to `o_pslverr` | `make synth-tts` |
