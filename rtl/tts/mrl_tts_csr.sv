@@ -94,13 +94,15 @@ module mrl_tts_csr
     end
   end
 
-  // Show the setup phase to the region it addresses
-  // Each region judges the written value here and registers the result, so that no path runs from
-  // the write data to o_pslverr in the access cycle. APB4 holds PWDATA from the setup phase on.
+  // Show the transfer on the bus to the region it addresses
+  // Each region judges the written value a cycle ahead and registers the result, so that no path
+  // runs from the write data to o_pslverr in the access cycle. The transfer is shown in every cycle
+  // of its setup and access phases, because a core reset can hold the access phase for several
+  // cycles after the setup, and APB4 holds the address and data until the transfer completes.
   assign setup_region = i_paddr[REG_ADDR_W-1:REG_ADDR_W-REGION_W];
   assign setup_request = '{
-          write: setup && i_pwrite,
-          read: setup && !i_pwrite,
+          write: i_psel && i_pwrite,
+          read: i_psel && !i_pwrite,
           addr: {i_paddr[REG_ADDR_W-1:2], 2'b00},
           wdata: i_pwdata
       };

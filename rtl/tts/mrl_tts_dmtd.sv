@@ -30,6 +30,8 @@ module mrl_tts_dmtd
   localparam int M_W = 4;
   localparam logic [K_W-1:0] K_RESET = 5'd10;
   localparam logic [GLITCH_W-1:0] GLITCH_RESET = 8'd4;
+  localparam int GUARD = 16;
+  localparam int GUARD_W = $clog2(GUARD + 1);
 
   // Core domain
   logic                                ctrl_enable;
@@ -43,6 +45,7 @@ module mrl_tts_dmtd
   logic                                running_sync;
   logic                                run_nxt;
   logic                                run_r;
+  logic             [     GUARD_W-1:0] guard_r;
   logic                                started_r;
   logic                                live;
   logic                                lost_ref_level;
@@ -109,7 +112,21 @@ module mrl_tts_dmtd
 
   // Start a run only after the helper was seen stopped. A disable that is too short for the helper
   // to notice is then held until it does, so the helper starts every run afresh.
-  assign run_nxt   = ctrl_enable && (run_r || !running_sync);
+  assign run_nxt   = ctrl_enable && (run_r || (!running_sync && guard_r == '0));
+
+  // Distrust a stopped helper for a while after a request is withdrawn
+  // A request withdrawn a few cycles after it was raised can already sit in the helper's
+  // synchronizer, and the running level of that run reaches the core up to about four helper and
+  // three core cycles after the withdrawal. A core reset withdraws a request too.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      guard_r <= GUARD_W'(GUARD);
+    end else if (run_r && !run_nxt) begin
+      guard_r <= GUARD_W'(GUARD);
+    end else if (guard_r != '0) begin
+      guard_r <= guard_r - 1'b1;
+    end
+  end
 
   // Take results and flags once the helper is seen running under the request
   always_ff @(posedge i_clk) begin
@@ -383,12 +400,12 @@ module mrl_tts_dmtd
   a_fields_copied :
   assert property (p_fields_copied);
 
-  // A run is asked for only after the helper was seen stopped
+  // A run is asked for only after the helper was seen stopped, and not soon after a withdrawal
   property p_run_after_stop;
     @(posedge i_clk) disable iff (!i_rst_n) $rose(
         run_r
     ) |-> $past(
-        !running_sync
+        !running_sync && guard_r == '0
     );
   endproperty
   a_run_after_stop :

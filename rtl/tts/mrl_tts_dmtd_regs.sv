@@ -92,10 +92,10 @@ module mrl_tts_dmtd_regs
     endcase
   end
 
-  // Judge a control write in the setup phase
-  // The fields are compared with those of the access cycle. Only a control write or the reset
-  // changes them, and no write completes in a setup cycle. The flops have no reset, for the same
-  // reason as the address flops of the APB slave.
+  // Judge a control write a cycle ahead
+  // The fields are compared with those of the completing cycle. Only a control write or the reset
+  // changes them, and no write completes in the cycle before another. The flops have no reset, for
+  // the same reason as the address flops of the APB slave.
   assign setup_enable = i_setup.wdata[0];
   assign setup_k = i_setup.wdata[8:4];
   assign setup_m = i_setup.wdata[15:12];
@@ -231,15 +231,15 @@ module mrl_tts_dmtd_regs
   a_fields_in_range :
   assert property (p_fields_in_range);
 
-  // The setup phase judged the control write
-  property p_value_judged_in_setup;
+  // The cycle before judged the control write
+  property p_value_judged_ahead;
     @(posedge i_clk) disable iff (!i_rst_n) i_reg.write && i_reg.addr == ADDR_CTRL |->
         value_refused_r == (new_k < 5'(DMTD_K_MIN) || new_k > 5'(DMTD_K_MAX) ||
         new_m > 4'(DMTD_M_MAX) || new_glitch == '0) && enable_written_r == new_enable &&
         fields_change_r == (new_k != k_r || new_m != m_r || new_glitch != glitch_r);
   endproperty
-  a_value_judged_in_setup :
-  assert property (p_value_judged_in_setup);
+  a_value_judged_ahead :
+  assert property (p_value_judged_ahead);
 
   // The region answers one access at a time
   property p_one_access;

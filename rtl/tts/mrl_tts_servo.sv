@@ -254,10 +254,10 @@ module mrl_tts_servo
     endcase
   endfunction
 
-  // Judge the value in the setup phase
-  // A control write is compared with the source and actuator of the access cycle. Only a control
-  // write or the reset changes them, and no write completes in a setup cycle. The flops have no
-  // reset, for the same reason as the address flops of the APB slave.
+  // Judge the value a cycle ahead
+  // A control write is compared with the source and actuator of the completing cycle. Only a
+  // control write or the reset changes them, and no write completes in the cycle before another.
+  // The flops have no reset, for the same reason as the address flops of the APB slave.
   assign source_next = i_rst_n ? source_r : SOURCE_DMTD;
   assign actuator_rate_next = i_rst_n && actuator_rate_r;
 
@@ -752,7 +752,7 @@ module mrl_tts_servo
   end
 
   // Register port
-  a_value_judged_in_setup :
+  a_value_judged_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_reg.write |-> value_refused_r == value_refusal(
       reg_addr, i_reg.wdata[15:0]

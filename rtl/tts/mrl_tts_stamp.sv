@@ -335,7 +335,7 @@ module mrl_tts_stamp
     endcase
   end
 
-  // Judge the threshold in the setup phase
+  // Judge the threshold a cycle ahead
   // No reset, for the same reason as the address flops of the APB slave.
   assign threshold_setup = i_setup.wdata[CTRL_THRESHOLD_LSB+:TS_LEVEL_W];
 
@@ -421,8 +421,8 @@ module mrl_tts_stamp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rsp.refused |-> i_reg.write || i_reg.read);
 
-  // The setup phase judged the threshold of this write
-  a_value_judged_in_setup :
+  // The cycle before judged the threshold of this write
+  a_value_judged_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_reg.write && offset == OFFSET_CTRL |->
       value_refused_r == (threshold_new == '0 || threshold_new > TS_LEVEL_W'(TS_DEPTH)));

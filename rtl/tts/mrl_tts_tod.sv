@@ -5,7 +5,7 @@ module mrl_tts_tod
 (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
-    // register port and the setup phase of its accesses
+    // register port and the transfer on the bus
     input  tts_reg_req_t                  i_reg,
     /* verilator lint_off UNUSEDSIGNAL */
     input  tts_reg_req_t                  i_setup,
@@ -151,7 +151,7 @@ module mrl_tts_tod
     endcase
   endfunction
 
-  // Judge the value in the setup phase
+  // Judge the value a cycle ahead
   // No reset, for the same reason as the address flops of the APB slave.
   always_ff @(posedge i_clk) begin
     value_refused_r <= i_setup.write && value_refusal(i_setup.addr, i_setup.wdata);
@@ -351,7 +351,7 @@ module mrl_tts_tod
     end
   end
 
-  // The setup phase judged the value of this write
+  // The cycle before judged the value of this write
   always @(posedge i_clk) begin
     if (i_rst_n && i_reg.write) begin
       assert (value_refused_r == value_refusal(i_reg.addr, i_reg.wdata));
@@ -391,12 +391,12 @@ module mrl_tts_tod
   endproperty
   assert property (p_second_announced);
 
-  property p_value_judged_in_setup;
+  property p_value_judged_ahead;
     @(posedge i_clk) disable iff (!i_rst_n) i_reg.write |-> value_refused_r == value_refusal(
         i_reg.addr, i_reg.wdata
     ) && start_written_r == (i_reg.wdata[1:0] == SLEW_START);
   endproperty
-  assert property (p_value_judged_in_setup);
+  assert property (p_value_judged_ahead);
 
   property p_commit_blocked_by_slew;
     @(posedge i_clk) disable iff (!i_rst_n) (commit_set || commit_step) |-> !slew_busy;
