@@ -6,7 +6,7 @@ TTS_SEED ?= 20261220
 TTS_JOBS ?= 2
 TTS_TESTS ?= reg_reset reg_readback reg_refusal reg_wide fifo interrupts pps_seconds pps_step_slew dmtd_sweep dmtd_average \
              pull_in helper_mismatch locked_phase stamps stamps_rate pulse_stamps stamps_coarse pulse_loop two_way \
-             hold_firmware hold_dmtd hold_pulse reset_core reset_helper reset_ref \
+             hold_firmware hold_dmtd hold_pulse reset_core reset_helper reset_ref reset_held_write \
              servo_step step_second_write step_second_range step_commit
 TTS_LONG_TESTS ?= pull_in_long
 TTS_CHECK_TESTS := bench_clocks bench_model

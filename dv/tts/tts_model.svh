@@ -428,8 +428,13 @@ class TtsModel;
   // Compare the outputs of this cycle with the model
   function void check_cycle_outputs(core_sample_t s);
     bit reset_unsampled;
+    if (!check_outputs) return;
+
+    // A transfer held across a reset completes in r0, so o_pready is judged by the pin alone
+    if ((!s.rst_n && s.pready !== 1'b0) && report())
+      error($sformatf("o_pready %b in a reset cycle", s.pready));
     reset_unsampled = !s.rst_n && !state_in_reset;
-    if (!check_outputs || reset_unsampled) return;
+    if (reset_unsampled) return;
     tod_checks++;
     if ((s.tod_sec !== now.sec || s.tod_ns !== now.ns) && report())
       error($sformatf(
@@ -440,9 +445,8 @@ class TtsModel;
     if ((s.pps_fine !== residual) && report())
       error($sformatf("o_pps_fine 0x%05h, model 0x%05h", s.pps_fine, residual));
     if (pps) pps_checks++;
-    if ((state_in_reset && (s.pready !== 1'b0 || s.irq !== 1'b0 || s.dco_valid !== 1'b0)) && report())
-      error($sformatf("in reset: o_pready %b o_irq %b o_dco_valid %b", s.pready, s.irq, s.dco_valid
-            ));
+    if ((state_in_reset && (s.irq !== 1'b0 || s.dco_valid !== 1'b0)) && report())
+      error($sformatf("in reset: o_irq %b o_dco_valid %b", s.irq, s.dco_valid));
   endfunction
 
   // Check the bus of this cycle against the registers held in it

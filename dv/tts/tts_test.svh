@@ -69,6 +69,7 @@ class TtsTest extends TtsEnv;
       "reset_core": test_reset_core();
       "reset_helper": test_reset_helper();
       "reset_ref": test_reset_ref();
+      "reset_held_write": test_reset_held_write();
       "servo_step": test_servo_step();
       "step_second_write": test_step_second_write();
       "step_second_range": test_step_second_range();

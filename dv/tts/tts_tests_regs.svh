@@ -580,3 +580,223 @@ task firmware_update(longint error_value);
   void'(servo.update(error_value, 1));
   wait_cycles(100);
 endtask
+
+// One write for the reset_held_write test, with the answer the specification gives
+typedef struct {
+  bit [11:0] address;
+  bit [31:0] data;
+  bit [3:0] strobe;
+  bit refused;
+  string why;
+} held_write_t;
+
+function void add_held(ref held_write_t list[$], input bit [11:0] address, input bit [31:0] data,
+                       input bit refused, input string why, input bit [3:0] strobe = 4'hF);
+  list.push_back('{address, data, strobe, refused, why});
+endfunction
+
+// Value a register reads just after a reset and one held write, and whether the test can tell
+function bit held_read_value(held_write_t item, output bit [31:0] value);
+  int index;
+  index = -1;
+  foreach (REG_TABLE[i]) if (REG_TABLE[i].address == item.address) index = i;
+  if (index < 0) return 0;
+  case (REG_TABLE[index].access)
+    ACCESS_RW: value = item.refused ? REG_TABLE[index].reset : item.data & REG_TABLE[index].mask;
+    ACCESS_W: value = 0;
+    // Nothing sets a status bit in the few cycles after the reset, so a clear leaves 0
+    ACCESS_W1C: value = 0;
+    default: value = REG_TABLE[index].reset;
+  endcase
+  return 1;
+endfunction
+
+// Run one write whose setup phase is in cycle r0 - lead, across a core reset of length cycles
+// that ends in r0, and read the register back
+task held_write(held_write_t item, int length, int lead);
+  apb_transfer_t transfer;
+  longint first_reset;
+  longint r0;
+  longint setup;
+  bit [31:0] value;
+  bit [31:0] expected;
+  bit error;
+  string what;
+  what = $sformatf(
+      "%s 0x%08h strobes %b (%s), reset of %0d, setup in r0-%0d",
+      reg_name(item.address),
+      item.data,
+      item.strobe,
+      item.why,
+      length,
+      lead
+  );
+
+  // Place the reset and the setup phase from the next rising edge
+  fw.bus.get(1);
+  wait_cycles(1);
+  first_reset = cycle + rng.range(2, 5);
+  r0 = first_reset + length;
+  setup = r0 - lead;
+  watched.delete();
+  watching = 1;
+  transfer = '{write: 1, address: item.address, data: item.data, strobe: item.strobe, default: 0};
+  fork
+    begin
+      wait_cycles(first_reset - cycle);
+      vif.rst_n = 0;
+      wait_cycles(length);
+      vif.rst_n = 1;
+    end
+    begin
+      wait_cycles(setup - cycle);
+      fw.apb.transfer(transfer);
+    end
+  join
+  wait_cycles(1);
+  watching = 0;
+
+  // Check the stimulus as the pins saw it
+  for (longint c = setup; c <= r0; c++) begin
+    core_sample_t s;
+    if (!watched.exists(c)) begin
+      fail($sformatf("%s: no sample of cycle r0%0d", what, c - r0));
+      continue;
+    end
+    s = watched[c].pins;
+    check(s.psel && s.penable == (c > setup) && s.pwrite && s.paddr == item.address &&
+              s.pwdata == item.data && s.pstrb == item.strobe,
+          $sformatf("%s: bench drove the wrong transfer in r0%0d", what, c - r0));
+    check(s.rst_n == (c >= r0 || c < first_reset), $sformatf(
+          "%s: bench drove i_rst_n %b in r0%0d", what, s.rst_n, c - r0));
+  end
+
+  // Ready only in r0, and the error with it when the write is refused
+  for (longint c = setup; c < r0; c++)
+  if (watched.exists(c))
+    check(watched[c].pins.pready === 1'b0, $sformatf(
+          "%s: o_pready %b in r0-%0d", what, watched[c].pins.pready, r0 - c));
+  if (watched.exists(r0)) begin
+    check(watched[r0].pins.pready === 1'b1, $sformatf(
+          "%s: o_pready %b in r0", what, watched[r0].pins.pready));
+    check(watched[r0].pins.pslverr === item.refused, $sformatf(
+          "%s: o_pslverr %b in r0, expected %b", what, watched[r0].pins.pslverr, item.refused));
+  end
+  check(transfer.error == item.refused && transfer.wait_states == lead - 1, $sformatf(
+        "%s: driver saw error %b after %0d wait states", what, transfer.error, transfer.wait_states));
+
+  // A refused write leaves the reset value, an accepted one its value
+  fw.apb.read(item.address, value, error);
+  fw.bus.put(1);
+  check(!error, $sformatf("%s: read back refused", what));
+  if (held_read_value(item, expected))
+    check(value == expected, $sformatf(
+          "%s: %s reads 0x%08h, expected 0x%08h", what, reg_name(item.address), value, expected));
+endtask
+
+// Refused and accepted writes of every region, each held across core resets of 1 to 6 cycles
+task test_reset_held_write();
+  held_write_t regions[5][$];
+  string names[5];
+  int errors_before;
+  int refused;
+  bring_up();
+
+  // Global registers
+  names[0] = "global";
+  add_held(regions[0], SCRATCH, 32'h5A5A_C3C3, 0, "any value");
+  add_held(regions[0], SCRATCH, 32'h1234_5678, 1, "partial strobes", 4'b0111);
+  add_held(regions[0], INT_ENABLE, 32'h0000_2401, 0, "three sources");
+  add_held(regions[0], INT_STATUS, 32'hFFFF_FFFF, 0, "clear all");
+  add_held(regions[0], ID, 32'h0000_0000, 1, "read only");
+
+  // Time of day and PPS
+  names[1] = "time of day";
+  add_held(regions[1], TOD_SECOND, 32'd465, 1, "second of 465");
+  add_held(regions[1], TOD_SECOND, 32'd1_000_000_001, 1, "second above 10^9");
+  add_held(regions[1], TOD_SECOND, 32'd999, 1, "second of 999");
+  add_held(regions[1], TOD_SECOND, 32'd1000, 0, "second of 1000");
+  add_held(regions[1], TOD_SECOND, 32'd999_999_999, 0, "second below 10^9");
+  add_held(regions[1], TOD_INCR_NS, 32'h0, 1, "increment of 0 ns");
+  add_held(regions[1], TOD_INCR_NS, 32'h10, 1, "increment of 0 ns in bits 3:0");
+  add_held(regions[1], TOD_INCR_NS, 32'h15, 0, "increment of 5 ns");
+  add_held(regions[1], PPS_WIDTH, 32'h0, 1, "PPS width of 0");
+  add_held(regions[1], PPS_WIDTH, 32'd25, 0, "PPS width of 25");
+  add_held(regions[1], TOD_COMMIT, 32'h0, 1, "commit with no command");
+  add_held(regions[1], TOD_COMMIT, 32'h3, 1, "commit with both commands");
+  add_held(regions[1], TOD_COMMIT, 32'h1, 0, "set from the reset shadow");
+  add_held(regions[1], TOD_SLEW_COMMIT, 32'h1, 1, "slew at the reset rate of 0");
+  add_held(regions[1], TOD_SLEW_COMMIT, 32'h3, 1, "slew start and cancel");
+  add_held(regions[1], TOD_SLEW_COMMIT, 32'h2, 0, "slew cancel");
+  add_held(regions[1], TOD_STATUS, 32'h1, 1, "read only");
+
+  // Timestamps
+  names[2] = "timestamp";
+  add_held(regions[2], TS_CTRL, 32'h0000_0007, 1, "threshold 0");
+  add_held(regions[2], TS_CTRL, 32'h0000_1100, 1, "threshold 17");
+  add_held(regions[2], TS_CTRL, 32'h0000_1000, 0, "threshold 16");
+  add_held(regions[2], TS_CTRL, 32'h0000_0500, 0, "threshold 5");
+  add_held(regions[2], TX_DELAY, 32'hFFFF_FF00, 0, "negative delay");
+  add_held(regions[2], TX_DELAY, 32'h0000_0100, 1, "partial strobes", 4'b0011);
+  add_held(regions[2], TS_STATUS, 32'h0000_0100, 0, "overflow clear");
+  add_held(regions[2], TS_LOST, 32'h1, 1, "read only");
+
+  // Servo
+  names[3] = "servo";
+  add_held(regions[3], SERVO_COUNTS, 32'h000E_4F00, 1, "lock count 0");
+  add_held(regions[3], SERVO_COUNTS, 32'h000E_0012, 1, "resume count 0");
+  add_held(regions[3], SERVO_COUNTS, 32'h000E_4F12, 0, "counts 18 and 79");
+  add_held(regions[3], SERVO_CTRL, 32'h0000_0007, 1, "source 3");
+  add_held(regions[3], SERVO_CTRL, 32'h0000_0003, 1, "source 3 with the DCO");
+  add_held(regions[3], SERVO_CTRL, 32'h0000_0006, 0, "firmware source and rate in IDLE");
+  add_held(regions[3], SERVO_CTRL, 32'h0000_0041, 0, "pulse source with step in IDLE");
+  add_held(regions[3], SERVO_FW_ERROR_HI, 32'h0000_1234, 1, "firmware error with the reset source");
+  add_held(regions[3], SERVO_KP, 32'h0012_3456, 0, "gain");
+  add_held(regions[3], SERVO_OUT, 32'h1, 1, "read only");
+
+  // DDMTD
+  names[4] = "DDMTD";
+  add_held(regions[4], DMTD_CTRL, 32'h0004_0090, 1, "K of 9");
+  add_held(regions[4], DMTD_CTRL, 32'h0004_0110, 1, "K of 17");
+  add_held(regions[4], DMTD_CTRL, 32'h0004_90A0, 1, "M of 9");
+  add_held(regions[4], DMTD_CTRL, 32'h0000_00A0, 1, "glitch of 0");
+  add_held(regions[4], DMTD_CTRL, 32'h0008_80B1, 1, "K, M and glitch change in the enabling write");
+  add_held(regions[4], DMTD_CTRL, 32'h0008_80B0, 0, "K 11, M 8, glitch 8");
+  add_held(regions[4], DMTD_CTRL, 32'h0001_8100, 0, "K 16, M 8, glitch 1");
+  add_held(regions[4], DMTD_CTRL, 32'h0004_00A1, 0, "enable with the reset fields");
+  add_held(regions[4], DMTD_LOST_COUNT, 32'h1, 1, "read only");
+
+  // Every write at every setup cycle from the one before the reset to the last reset cycle
+  foreach (regions[region]) begin
+    errors_before = errors;
+    refused = 0;
+    foreach (regions[region][i]) begin
+      int failed;
+      failed = 0;
+      if (regions[region][i].refused) refused++;
+      for (int length = 1; length <= 6; length++)
+        for (int lead = length + 1; lead >= 1; lead--) begin
+          int errors_placed;
+          errors_placed = errors;
+          held_write(regions[region][i], length, lead);
+          if (errors != errors_placed) failed++;
+        end
+      if (failed > 0)
+        note($sformatf(
+             "%s 0x%08h (%s) failed at %0d of 27 placements",
+             reg_name(regions[region][i].address),
+             regions[region][i].data,
+             regions[region][i].why,
+             failed
+             ));
+    end
+    note($sformatf(
+         "%s region: %0d writes (%0d refused) at 27 placements each, %0d errors",
+         names[region],
+         regions[region].size(),
+         refused,
+         errors - errors_before
+         ));
+  end
+  figure($sformatf("%0d writes held across a core reset", model.write_count));
+endtask
