@@ -1453,6 +1453,31 @@ the range test drops is refused, nor whether a step update in LOCKED with an err
 first range test is in the servo design document only, and ``step_second_range`` relies on it for
 the writes in cycle p − 2. The known issues give the behaviour seen in both open cases.
 
+APB4 makes the master hold the address, data and strobes until ``o_pready``, so a write whose setup
+phase falls in a core reset, or whose access phase a reset begins, completes in r0 and is judged on
+the reset values. The model judges ``o_pready`` in every cycle in which ``i_rst_n`` is low, the first
+one included, and the write in r0 like any other.
+
+================== ==============================================================================
+Test               What it checks
+================== ==============================================================================
+reset_held_write   Writes to every region held across a core reset of 1 to 6 cycles, with the
+                   setup phase in the cycle before the reset and in each reset cycle (27
+                   placements per write, 49 writes). The refused ones are ``SCRATCH`` with
+                   partial strobes, ``TOD_SECOND`` of 465, 999 and 1000000001, ``TOD_INCR_NS`` of
+                   0 and 0x10, ``PPS_WIDTH`` of 0, ``TOD_COMMIT`` of 0 and 3, ``TOD_SLEW_COMMIT``
+                   of 3 and a start at the reset rate of 0, ``TS_CTRL`` thresholds 0 and 17,
+                   ``TX_DELAY`` with partial strobes, ``SERVO_COUNTS`` with ``LOCK`` or
+                   ``RESUME`` of 0, ``SERVO_CTRL`` with ``SOURCE`` 3, ``SERVO_FW_ERROR_HI`` with
+                   the reset source, ``DMTD_CTRL`` with ``K`` of 9 and 17, ``M`` of 9, ``GLITCH``
+                   of 0 and a field change in the enabling write, and one read-only register per
+                   region. Each has an accepted value beside it. ``o_pready`` must be low from
+                   the first access cycle to r0 − 1 and high in r0, with ``o_pslverr`` high in r0
+                   for the refused writes only. The register is read back after each write and
+                   must hold its reset value after a refusal and the value that its table gives
+                   after an accepted write
+================== ==============================================================================
+
 Continuous integration
 ======================
 
