@@ -4,7 +4,7 @@
 TTS_DMTD_BUILD := build/tts_dmtd
 TTS_DMTD_TESTS := phase_sweep averaging periods lost_ref lost_local mismatch local_range k_range glitch \
                   reset_helper reset_core reset_core_start registers handshake \
-                  quick_reenable reset_flags fields_after_disable
+                  quick_reenable reset_flags fields_after_disable restart_in_flight
 TTS_DMTD_RTL := rtl/tts/mrl_tts_pkg.sv rtl/common/mrl_sync.sv rtl/common/mrl_cdc_handshake.sv \
                 rtl/tts/mrl_tts_dmtd_beat.sv rtl/tts/mrl_tts_dmtd_phase.sv rtl/tts/mrl_tts_dmtd_regs.sv \
                 rtl/tts/mrl_tts_dmtd.sv

@@ -202,6 +202,7 @@ class DmtdBench;
       "quick_reenable": test_quick_reenable();
       "reset_flags": test_reset_flags();
       "fields_after_disable": test_fields_after_disable();
+      "restart_in_flight": test_restart_in_flight();
       default: error($sformatf("no test named %s", test));
     endcase
     finish(test);

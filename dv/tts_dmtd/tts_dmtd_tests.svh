@@ -1234,3 +1234,222 @@ task test_fields_after_disable();
     error($sformatf("%0d lost and %0d mismatch events", monitor.lost_events, monitor.mismatch_events
           ));
 endtask
+
+localparam int RESTART_SWEEPS = 4;
+localparam int RESTART_REACH = 16;
+localparam int RESTART_GAPS = 3;
+
+// Time of the first helper rise at or after a time
+function real helper_rise_after(real at);
+  real cycles;
+  cycles = helper_clock.phase_at(at);
+  return at + helper_cycles($ceil(cycles) - cycles);
+endfunction
+
+// Time of the helper rise that first samples a clock high after a low sample, at or after a time
+function real beat_rise_after(DmtdClock clock, real at);
+  real rise;
+  rise = helper_rise_after(at);
+  repeat (2 * int'(n_helper) + 2) begin
+    if (fraction(clock.phase_at(rise)) < 0.5 &&
+        fraction(clock.phase_at(rise - helper_cycles(1.0))) >= 0.5)
+      return rise;
+    rise += helper_cycles(1.0);
+  end
+  return -1.0;
+endfunction
+
+// Enable, disable and enable with GLITCH = 1 from a long disable, the first write completing
+// a number of cycles from a local beat edge, with idle cycles between the writes
+task restart_trial(int sweep, int gap, int offset, bit in_phase, ref real delay_ps,
+                   output real lead_ps, output bit same_cycle, output int results, output bit failed);
+  logic [31:0] lost_before;
+  logic [31:0] value;
+  bit refused;
+  int lost_events;
+  int first;
+  real period;
+  real beat_edge;
+  real beat_core_edge;
+  real aimed;
+  real taken[3];
+  real ref_edge;
+  real slip_ps;
+  real target_ps;
+  real start_at;
+  string what;
+  string problems;
+  period = local_clock.get_period();
+  what = $sformatf("sweep %0d gap %0d offset %0d", sweep, gap, offset);
+  problems = "";
+
+  // Stay disabled, then draw a reference delay
+  regs.read(ADDR_LOST_COUNT, lost_before, refused);
+  #(helper_cycles(300));
+  begin
+    real drawn;
+    drawn = 2.0 + 3.0 * rng.uniform();
+    ref_clock.shift((drawn - delay_ps) / 1000.0);
+    delay_ps = drawn;
+  end
+
+  // Move the helper so that its sample at the local beat edge follows the local edge by a drawn
+  // lead. The lead steps by the slip of one helper cycle against the clock, so a lead above the
+  // delay puts both beat edges in one helper cycle.
+  slip_ps = (helper_cycles(1.0) - period) * 1000.0;
+  start_at = $realtime + real'(RESTART_REACH + 8) * period;
+  beat_edge = beat_rise_after(local_clock, start_at);
+  lead_ps = fraction(local_clock.phase_at(beat_edge)) * period * 1000.0;
+  if (in_phase) target_ps = delay_ps + (slip_ps - delay_ps) * rng.uniform();
+  else target_ps = slip_ps * rng.uniform();
+  helper_clock.shift((target_ps - lead_ps + (target_ps < lead_ps ? slip_ps : 0.0)) / 1000.0);
+
+  // Find the next local beat edge and the core edge at or before it
+  beat_edge = beat_rise_after(local_clock, start_at);
+  ref_edge = beat_rise_after(ref_clock, beat_edge - helper_cycles(4.0));
+  if (beat_edge < 0.0 || ref_edge < 0.0) begin
+    error($sformatf("%s: no beat edge found", what));
+    failed = 1;
+    return;
+  end
+  beat_core_edge = beat_edge - fraction(local_clock.phase_at(beat_edge)) * period;
+  lead_ps = (beat_edge - beat_core_edge) * 1000.0;
+  if (DmtdModel::magnitude(lead_ps - target_ps) > 0.01)
+    problems = {problems, $sformatf(
+                "; helper placed %0.3f ps after the local edge, aimed at %0.3f ps", lead_ps, target_ps
+                )};
+  same_cycle = DmtdModel::magnitude(ref_edge - beat_edge) < 0.001;
+
+  // Wait for the core edge two cycles before the first completion
+  aimed = beat_core_edge + real'(offset) * period;
+  while ($realtime < aimed - 2.5 * period) @(posedge vif.clk);
+  #0.1;
+  lost_events = monitor.lost_events;
+  first = monitor.records.size();
+
+  // Write enable, disable and enable with the same fields
+  for (int w = 0; w < 3; w++) begin
+    if (w > 0) repeat (gap) @(posedge vif.clk);
+    write_expect(ADDR_CTRL, ctrl_word(w != 1, 10, 0, 1), 1'b0, $sformatf("%s: write %0d", what, w));
+    taken[w] = regs.completed_at;
+  end
+  if (DmtdModel::magnitude(taken[0] - aimed) > 0.01)
+    problems = {problems, $sformatf("; first write completed %0.2f cycles from its aim",
+                                    (taken[0] - aimed) / period)};
+  for (int w = 1; w < 3; w++)
+    if (DmtdModel::magnitude(taken[w] - taken[0] - real'(w * (2 + gap)) * period) > 0.01)
+      problems = {problems, $sformatf("; write %0d completed %0.2f cycles after the first", w,
+                                      (taken[w] - taken[0]) / period)};
+
+  // Give the new run two beats, then read the count and the status
+  wait_beats(2.0);
+  regs.read(ADDR_LOST_COUNT, value, refused);
+  if (refused || value != lost_before)
+    problems = {problems, $sformatf("; DMTD_LOST_COUNT %0d, was %0d", value, lost_before)};
+  regs.read(ADDR_STATUS, value, refused);
+  results = monitor.records.size() - first;
+  if (results == 0) problems = {problems, "; no result within two beats"};
+  if (refused || value[3:0] != 4'h0 ||
+      (results > 0 && value[15:8] != monitor.records[$].result.seq))
+    problems = {problems, $sformatf("; DMTD_STATUS 0x%08h", value)};
+  if (monitor.lost_events != lost_events)
+    problems = {problems, $sformatf("; REF_LOST interrupt in %0d cycles",
+                                    monitor.lost_events - lost_events)};
+
+  // Check that no result comes from before the last enable and that the results form one run
+  for (int r = first; r < monitor.records.size(); r++) begin
+    real sampled;
+    real error_cycles;
+    sampled = monitor.records[r].time_ns - helper_cycles(beat_latency(monitor.records[r].time_ns));
+    if (sampled < taken[2] - helper_cycles(2.0))
+      problems = {problems, $sformatf(
+                  "; result %0d has its reference edge %0.1f cycles after the first write",
+                  monitor.records[r].result.seq,
+                  (sampled - taken[0]) / period
+                  )};
+    error_cycles = phase_error(monitor.records[r]) / resolution();
+    if (DmtdModel::magnitude(error_cycles) >= 1.0)
+      problems = {problems, $sformatf("; result %0d has phase error %0.2f helper cycles",
+                                      monitor.records[r].result.seq, error_cycles)};
+    if (monitor.records[r].result.mismatch || monitor.records[r].result.local_range)
+      problems = {problems, $sformatf("; result %0d has a flag", monitor.records[r].result.seq)};
+  end
+  if (results > 0) begin
+    dmtd_record_t run[$];
+    string broken;
+    slice(first, run);
+    broken = DmtdModel::check_run(run, 0);
+    if (broken != "") problems = {problems, "; ", broken};
+  end
+
+  // Stop the run
+  write_expect(ADDR_CTRL, ctrl_word(1'b0, 10, 0, 1), 1'b0, {what, ": disable"});
+  failed = problems != "";
+  if (failed) begin
+    if (same_cycle) what = {what, ", beats in one helper cycle"};
+    error($sformatf("%s, helper %0.2f ps after the local edge, reference %0.2f ps late: %s", what,
+                    lead_ps, delay_ps, problems.substr(2, problems.len() - 1)));
+  end
+endtask
+
+// Enable, disable and enable back to back around a beat edge, at many helper phases
+task test_restart_in_flight();
+  real delay_ps;
+  int trials;
+  int failures;
+  start(10, 0.0, 0.0);
+  delay_ps = 0.0;
+  write_expect(ADDR_CTRL, ctrl_word(1'b0, 10, 0, 1), 1'b0, "fields");
+  k_now = 10;
+  m_now = 0;
+  glitch_now = 1;
+  trials = 0;
+  failures = 0;
+  for (int sweep = 0; sweep < RESTART_SWEEPS; sweep++) begin
+    for (int gap = 0; gap < RESTART_GAPS; gap++) begin
+      real lowest;
+      real highest;
+      int same;
+      int group_results;
+      int group_failures;
+      string placement;
+      placement = "beats in one helper cycle";
+      if (sweep == RESTART_SWEEPS - 1) placement = "any helper phase";
+      lowest = 1.0e9;
+      highest = -1.0e9;
+      same = 0;
+      group_results = 0;
+      group_failures = 0;
+      for (int offset = -RESTART_REACH; offset <= RESTART_REACH; offset++) begin
+        real lead_ps;
+        bit same_cycle;
+        int results;
+        bit failed;
+        restart_trial(sweep, gap, offset, sweep < RESTART_SWEEPS - 1, delay_ps, lead_ps, same_cycle,
+                      results, failed);
+        if (lead_ps < lowest) lowest = lead_ps;
+        if (lead_ps > highest) highest = lead_ps;
+        same += same_cycle;
+        group_results += results;
+        group_failures += failed;
+      end
+      trials += 2 * RESTART_REACH + 1;
+      failures += group_failures;
+      note("restart_in_flight", $sformatf(
+           "sweep %0d (%s), %0d idle cycles between writes: offsets %0d to %0d, helper %0.2f to %0.2f ps after the local edge, %0d with both beats in one helper cycle, %0d results, %0d trials failed",
+           sweep,
+           placement,
+           gap,
+           -RESTART_REACH,
+           RESTART_REACH,
+           lowest,
+           highest,
+           same,
+           group_results,
+           group_failures
+           ));
+    end
+  end
+  read_expect(ADDR_LOST_COUNT, 0, "after every trial");
+  note("restart_in_flight", $sformatf("%0d trials, %0d failed", trials, failures));
+endtask

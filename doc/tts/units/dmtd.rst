@@ -311,6 +311,12 @@ Test                     Checks
                          enable, each at 40 helper phases: every write accepted, ``DMTD_CTRL`` and status, no
                          result while disabled, and in every fifth round a new run on the new fields, with its
                          window and a latency moved by the change of ``GLITCH``
+``restart_in_flight``    an enable, a disable and an enable with ``GLITCH`` of 1 after a long disable, back to
+                         back or with one or two idle cycles between the writes, the first completing 16 cycles
+                         before to 16 cycles after a local beat edge, with the reference 2 to 5 ps late and a
+                         drawn helper phase (both beats in one helper cycle in three of four sweeps), 396
+                         trials: no loss counted or interrupt raised, status clear and a result within two
+                         beats, no result whose reference edge came before the last enable, one new run
 ======================== ======================================================================================
 
 Measured by ``make test-tts_dmtd``, the worst phase error of the sweep is 5.56 ps at N = 2^10, where
