@@ -418,15 +418,21 @@ Timing
 ------
 
 Each transform occupies the forward engine for 2,048 cycles, and a fold of T = 10 ms needs 10
-snapshot reads per 8 points, so it takes 2,560 cycles. The forward engine runs without a gap from
-cell to cell, and the inverse engine follows one transform later. A PRN of phase 1 takes
-(1 + (2h + 1)·S·B) transforms, and a detected PRN in phase 2 takes 1 + 4·B more.
+snapshot reads per 8 points, so it takes 2,560 cycles. In phases 1 and 2 the forward engine runs
+without a gap from cell to cell, and the inverse engine follows one transform later. A PRN of
+phase 1 takes (1 + (2h + 1)·S·B) transforms, and a detected PRN in phase 2 takes 1 + 4·B more.
 
 For the cold search of the requirements (32 PRNs, 21 bins at 1,000 Hz, T = 1 ms, N = 1), S is 2,
 so phase 1 is 1,376 transforms (34.4 ms). Each detected PRN adds 5 transforms in phase 2. A long
 integration runs at the signal rate, so each of its cells takes about 11 ms per capture. The check adds
-2 transforms per strong PRN and 1 plus the number of leak cells per checked PRN. The capture adds
-L ms plus the 16-sample lead, and the pipeline adds about two transforms at the end of each phase.
+2 transforms per strong PRN and 1 plus the number of leak cells per checked PRN, and it waits in
+three places. A leak cell can start up to 128 cycles late while its replica generator seeks the
+start of the code. The walk holds the next PRN while the six-entry queue of undecided leak cells is
+full, so a code job can start a few hundred cycles late. When q2 has examined candidates of its own,
+the PRNs after q2 wait until q2's leak cells are decided, which adds about three transforms. The
+capture adds L ms plus the 16-sample lead, and the pipeline adds about three transforms (about
+6,300 cycles) after the last cell of each phase, because that cell still passes the inverse
+transform, the power stage and its decision.
 
 Not implemented
 ---------------
