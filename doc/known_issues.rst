@@ -118,18 +118,19 @@ Missed or unmeasured targets
        long path into the register. The current version keeps the setup margin, but was not run on
        this unit. Detailed routing had not finished.
    * - ``pnr.mrl_tts``
-     - Missed on the sources before this release's last change of the core. After global route,
-       setup misses by 2.250 ns at the slow corner from ``i_pwdata`` to ``o_pslverr`` (3.2 ns of
-       port budget) and a few ``o_prdata``, ``o_irq`` and ``o_dco_valid`` outputs by up to about
-       0.2 ns, and hold misses at the first flops of both pulse synchronizers by 1.334 ns slow and
-       0.883 ns fast. The hold repair cannot add the 1.3 ns that the 0.4 ns window needs after the
-       clock tree's 1.6 ns of latency: neither the margin repair nor the repair to zero slack of
-       ``syn/pnr/grt_repair.tcl`` changed it. This release judges the written-value refusal in the
-       setup phase, so no path runs from ``i_pwdata`` to ``o_pslverr`` in ``make synth-tts``
-       (worst to ``o_pslverr`` 0.662 ns from ``i_rst_n`` before placement), and on those sources the
-       layout reached clock tree synthesis with −0.588 ns of setup slack at the slow corner, where
-       the earlier sources had −2.214 ns (layout document, Results). The windows need a delay chain
-       matched to the clock tree, placed by hand or by a dedicated repair, which was not tried.
+     - Missed. The layout of this release's sources reached global route and was in detailed
+       routing when the results were written. After clock tree synthesis setup misses by 0.508 ns at
+       the slow corner (total −7.651 ns, worst from ``i_rst_n`` to ``o_pslverr``) and hold at the
+       first flops of both pulse synchronizers by 1.280 ns slow and 0.801 ns fast. After global
+       route setup misses by 1.365 ns at the slow corner (total −366.843 ns), worst from
+       ``o_slew_remain`` of the time-of-day counter to an interrupt status flop through a chain of
+       about 30 buffers that the repairs after global route left on it, and the pulse windows miss
+       hold by 1.275 ns slow and 0.776 ns fast. The fast corner meets setup (0.875 ns). The hold
+       repair cannot add the 1.3 ns that the 0.4 ns window needs after the clock tree's 1.6 ns of
+       latency: neither the margin repair nor the repair to zero slack of
+       ``syn/pnr/grt_repair.tcl`` changes it. The windows need a delay chain matched to the clock
+       tree, placed by hand or by a dedicated repair, which was not tried. The layout document
+       (Results) gives the figures of each stage.
    * - ``pnr.mrl_acq``
      - Laid out whole (231,233 cells with 25 macros, die 15.8 mm²) up to clock tree synthesis only,
        where setup misses by 2.628 ns at the slow corner (total −313.534 ns), worst on the
@@ -341,8 +342,8 @@ Weaknesses and untested paths
    * - Item
      - Reason
    * - Size
-     - ``make synth-tts`` gives 59,546 cells and 5,633 flops with five 64x22 SRAM macros
-       (1.01 mm² before placement), against the plan's budget of about 20,000 cells. The servo's shared multiplier and sequencer (about 17,000 cells),
+     - ``make synth-tts`` gives 60,360 cells and 5,638 flops with five 64x22 SRAM macros
+       (1.02 mm² before placement), against the plan's budget of about 20,000 cells. The servo's shared multiplier and sequencer (about 17,000 cells),
        the timestamp arithmetic with its extrapolation multiplies and the time-of-day counter's
        parallel carry paths are the largest parts. No area target is set by the requirements.
    * - Timestamp FIFO in SRAM
@@ -382,19 +383,6 @@ Weaknesses and untested paths
      - With 10 ps RMS jitter the beat transitions chatter over about ±60 helper cycles at N = 2^14,
        so ``GLITCH`` must exceed that. A threshold that is too small gives extra edges, and results
        that come faster than the handshake are replaced, which shows as a gap in their numbers.
-   * - DDMTD loss counted at the start of a run
-     - An enable, a disable two cycles later and an enable two cycles after that can let the core
-       raise its new request before the running level of the withdrawn first run reaches it. The core
-       then takes that level as the start of the new run. The withdrawn run lasts at most three
-       helper cycles, the helper stops for at least one and starts the new run with cleared beats,
-       and no result is taken from the withdrawn run, because a result needs at least eight helper
-       cycles. With ``GLITCH`` of 1, both beats can rise inside the withdrawn run. Both lost flags
-       then clear for a helper cycle and rise again, so the core adds one to ``DMTD_LOST_COUNT`` and
-       raises ``REF_LOST``, which the specification forbids at the start of a run. A scratch random
-       bench of the unit, not kept, counted such a loss in 23 of 1,000 seeds (every one with
-       ``GLITCH`` of 1), and 22 times in 200 seeds aimed at this order. No kept test covers it. Not
-       mended. A mend could have the core wait, after it withdraws a request, for longer than the
-       round trip through both synchronizers before it trusts a stopped helper.
    * - DDMTD result delivered in the cycle after a disable
      - A result that the crossing captures in the strobe cycle of a disable write reaches the core
        in the next cycle, with ``ENABLE`` already 0. The scratch random bench saw 6,430 such results.
@@ -443,14 +431,14 @@ Weaknesses and untested paths
        first run against the design, to a bound of one beat's drift, because a result is up to one
        beat old when it is read. This is a change of the bench's reference, not of a figure of the
        specification.
-   * - Write refusal judged in the setup phase
-     - Each register region judges the written value in the APB setup phase and relies on APB4's
-       rule that the address, data and strobes hold into the access phase, which the slave assumes
-       (``p_held_from_setup``) and the assertions check against the old rule. No test writes
-       ``DMTD_CTRL`` or ``SERVO_CTRL`` with its setup phase in reset, where the refusal depends on
-       the reset values. The servo unit bench now takes three cycles per access, which merges two
-       cases of its cancel test. The stamp region's read data is no longer zero outside reads; the
-       slave uses it only for accepted reads.
+   * - Write refusal judged a cycle ahead
+     - Each register region judges the written value in the cycle before the write completes, from
+       the address and data that the slave shows it in every cycle of the transfer. This relies on
+       APB4's rule that the master holds the address, data and strobes until the transfer completes,
+       which the slave assumes (``p_held_from_setup``) and which the benches follow. The servo unit
+       bench takes three cycles per access, which merges two cases of its cancel test. The stamp
+       region's read data is no longer zero outside reads; the slave uses it only for accepted
+       reads.
    * - First synchronizer flop without reset
      - The first flop of every synchronizer samples its input during reset. A bench that leaves a
        synchronized input unknown during reset sees the unknown one cycle earlier than before.

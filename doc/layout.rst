@@ -262,10 +262,11 @@ every port.
 Results
 -------
 
-The runs below were made on 3 January 2027 with ``make pnr UNIT=<unit> NUM_CORES=2``, each on a
-clean clone of the sources of that time, up to nine at once on an 8-core machine (load average 15
+The runs of the baseband units below were made on 3 January 2027 with ``make pnr UNIT=<unit>
+NUM_CORES=2``, each on a clean clone of the sources of that time, which this release keeps, up to nine at once on an 8-core machine (load average 15
 to 20), so the wall times are long. Only ``mrl_fe`` finished. The others were stopped in detailed
-routing or earlier, when the session ended. Which sources and which version of
+routing or earlier, when the session ended. The core was laid out again on its current sources, as
+its row says. Which sources and which version of
 ``syn/pnr/grt_repair.tcl`` each run used is given in the table. The first version repaired hold to
 0.45 ns after global route without keeping the setup margin and had no repair to zero slack. The
 last change of the configuration (the second hold repair keeps the setup margin, and a repair to
@@ -315,20 +316,15 @@ passed global route, so those four were not run again with it.
        repair took the rest. Fast corner 3.236 ns, hold 0.834 ns and 0.401 ns. Detailed routing was
        in its initial pass.
    * - ``mrl_tts``
-     - before the setup-phase refusal, last hook
-     - grt
-     - Setup missed at the slow corner by 2.250 ns (total −101.379 ns), worst on ``i_pwdata`` to
-       ``o_pslverr``, the written-value refusal in the access cycle, which the port budgets leave
-       3.2 ns. The sources of this release judge that refusal in the setup phase, and that change
-       was not laid out. Hold missed by 1.334 ns slow and 0.883 ns fast at the first flops of the
-       pulse synchronizers, whose window the repair to zero slack did not reach. Fast setup
-       0.778 ns.
-   * - ``mrl_tts``
      - this release, last hook
-     - cts
-     - After clock tree synthesis setup −0.588 ns slow (total −1.277 ns) and 1.179 ns fast, against
-       −2.214 ns slow on the earlier sources at the same stage. Hold missed at the pulse windows by
-       1.347 ns slow and 0.864 ns fast. Stopped in global route.
+     - grt
+     - Run on 4 January 2027 with ``make pnr UNIT=mrl_tts NUM_CORES=4``, with the helpers and
+       simulations of that day on the other cores. After clock tree synthesis setup −0.508 ns slow
+       (total −7.651 ns, worst from ``i_rst_n`` to ``o_pslverr``) and 1.121 ns fast. After global
+       route setup −1.365 ns slow (total −366.843 ns), worst from ``o_slew_remain`` of the
+       time-of-day counter to an interrupt status flop through a chain of about 30 buffers left by
+       the repairs, and 0.875 ns fast. Hold missed at the pulse windows by 1.275 ns slow and
+       0.776 ns fast. Detailed routing was running when these results were written.
    * - ``mrl_acq``
      - this release, last hook
      - cts
@@ -425,27 +421,27 @@ route, from ``corner_slack.rpt``:
      - 0.401
    * - ``mrl_tts``
      - cts
-     - −2.214
-     - 0.974
-     - −1.308
-     - −0.877
+     - −0.508
+     - 1.121
+     - −1.280
+     - −0.801
    * - ``mrl_tts``
      - grt
-     - −2.250
-     - 0.778
-     - −1.334
-     - −0.883
+     - −1.365
+     - 0.875
+     - −1.275
+     - −0.776
 
 Stage wall times in seconds (synthesis, floorplan, placement, clock tree synthesis, global route,
 detailed route, finish): ``mrl_fe`` 16, 23, 81, 17, 369, 4,489, 230; ``mrl_csr`` 55, 52, 195, 73,
 3,028; ``mrl_time`` 194, 72, 409, 120, 1,592; ``mrl_ffe`` 365, 196, 735, 154, 2,405; ``mrl_loop``
-131, 70, 623, 383, 5,646; ``mrl_corr`` 114, 53, 422, 223, 5,433; ``mrl_tts`` 530, 193, 1,618, 325,
-5,838; the last ``mrl_tts`` 389, 147, 1,101, 483; ``mrl_acq`` 1,218, 434, 3,516, 2,004. Pin access took most of each global route, and the detailed router of ``mrl_fe`` still ran
+131, 70, 623, 383, 5,646; ``mrl_corr`` 114, 53, 422, 223, 5,433; ``mrl_tts`` 224, 85, 504, 181,
+3,511; ``mrl_acq`` 1,218, 434, 3,516, 2,004. Pin access took most of each global route, and the detailed router of ``mrl_fe`` still ran
 its antenna loop twice after the antenna margin of the hook.
 
 What was not run
 ----------------
 
 No unit but ``mrl_fe`` was routed to the end in this release, so the other units have no DRC,
-antenna or final timing figures, and ``make pnr`` as a whole was not run. ``mrl_acq`` and the core on this release's sources were stopped after clock tree synthesis. The whole design is not laid out as one block. KLayout DRC and LVS were not
+antenna or final timing figures, and ``make pnr`` as a whole was not run. ``mrl_acq`` was stopped after clock tree synthesis, and the core was in detailed routing when the results were written. The whole design is not laid out as one block. KLayout DRC and LVS were not
 run on any unit.

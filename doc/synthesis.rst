@@ -933,31 +933,31 @@ add the count of missed windows to ``summary.rpt``. The constraints stop the run
 first flop is not found, and ``make synth-tts`` fails when a window is missed or has no timed path.
 
 The figures below come from one ``make synth-tts`` on the sources of this release, run on
-3 January 2027.
+4 January 2027.
 
 ============================== ======== ============ ===========================================
 Instance                       Cells    Area (um²)   Contents
 ============================== ======== ============ ===========================================
-``u_dmtd``                     7,128    102,200      samplers, deglitchers, phase and averages
-``u_tod``                      15,707   189,200      registers and counter
-``u_stamp``                    18,633   479,700      stamp arithmetic, phase extrapolation,
+``u_dmtd``                     7,256    102,900      samplers, deglitchers, phase and averages
+``u_tod``                      16,022   190,000      registers and counter
+``u_stamp``                    19,259   482,900      stamp arithmetic, phase extrapolation,
                                                      staging, shared adder, FIFO with 5 macros
-``u_servo``                    17,352   229,600      registers and states, filter program and
+``u_servo``                    17,071   228,100      registers and states, filter program and
                                                      multiplier
-``mrl_tts`` total              59,546   1,012,400    5,633 flops, five RM_IHPSG13_2P_64x22 macros
+``mrl_tts`` total              60,360   1,015,500    5,638 flops, five RM_IHPSG13_2P_64x22 macros
                                                      (196,992 um²)
 ============================== ======== ============ ===========================================
 
-Each row sums the instance with its submodules. The top level adds 726 cells of APB slave and glue.
+Each row sums the instance with its submodules. The top level adds 752 cells of APB slave and glue.
 
 The worst setup slack is 0.196 ns, both as mapped and after pre-placement buffering, and no endpoint
-fails. Five endpoints are inside the 0.8 ns margin: the four stamp windows, whose bounds are far
-shorter than a cycle, and ``o_pslverr`` at 0.662 ns, from ``i_rst_n`` through the region strobes
-and the state refusals, which runs from port to port within one cycle. ``i_pwdata`` no longer
-reaches ``o_pslverr``, because every region registers its value refusals in the setup phase. The
+fails. Four endpoints are inside the 0.8 ns margin: the four stamp windows, whose bounds are far
+shorter than a cycle. ``o_pslverr`` has 0.93 ns, from ``i_rst_n`` through the region strobes and
+the state refusals, which runs from port to port within one cycle. ``i_pwdata`` does not reach
+``o_pslverr``, because every region registers its value refusals a cycle ahead. The
 servo makes the range test of a step in the commit cycle and registers it (servo design document,
 States), so the step reaches the time of day from flops. Hold misses by up to 0.506 ns after
-buffering (126 endpoints as mapped), nearly all at data inputs of the FIFO macros, which the
+buffering (121 endpoints as mapped), nearly all at data inputs of the FIFO macros, which the
 layout's hold repair fixes (known issues).
 
 Every window is met. The clocks are ideal here, so the slacks cover only the data part of each

@@ -131,7 +131,7 @@ figure. The known issues list every missed target and open weakness. The figures
 | CI on 2 cores | half an hour (the requirements' aim); 45 minutes is the CI machine's bound | 1,574 s (26 minutes), exit 0, within the aim by 226 s: lint 11 s, elab 7 s, test 997 s, formal 161 s, mutants 395 s, with two simulations on the machine's other cores; the two releases before took 2,200 s and 3,608 s, over the aim (listed) | `taskset -c 0,1 bash .ci/run` |
 | Synthesis, IHP SG13G2 slow corner, 81.84 MHz | no negative slack | 461,078 cells, 57,457 flops, 31 SRAM macros, 11.37 mm²; setup met after pre-placement buffering, worst 2.153 ns at `o_pslverr`, no endpoint under the 1.222 ns margin | `make synth` |
 | Gate-level netlist from X | every control output known, directed test passes | 5 of 5 tests pass in Icarus on this release's `make synth` netlist, with the PPS edge in the predicted cycle, 1,266 cycles, 323 s with the compile | `make gate-sim` |
-| Layout, unit by unit (the correlator at 4 channels on 2 lanes, the core whole) | every net routed, no DRC, no negative setup or hold slack at either corner | `mrl_fe` met every target (setup 1.216 ns, hold 0.170 ns worst); `mrl_csr`, `mrl_time`, `mrl_ffe` and `mrl_loop` met setup and hold at both corners after global route and were stopped in detailed routing; `mrl_corr` missed setup by 0.258 ns after global route; `mrl_tts` missed setup by 2.250 ns and hold by 1.334 ns (pulse windows) after global route on the sources before its last change, and setup by 0.588 ns and hold by 1.347 ns after clock tree synthesis on this release's; `mrl_acq` missed setup by 2.628 ns after clock tree synthesis; `make pnr` as a whole not run (all listed) | `make pnr UNIT=<unit>` |
+| Layout, unit by unit (the correlator at 4 channels on 2 lanes, the core whole) | every net routed, no DRC, no negative setup or hold slack at either corner | `mrl_fe` met every target (setup 1.216 ns, hold 0.170 ns worst); `mrl_csr`, `mrl_time`, `mrl_ffe` and `mrl_loop` met setup and hold at both corners after global route and were stopped in detailed routing; `mrl_corr` missed setup by 0.258 ns after global route; `mrl_tts`, laid out again on this release's sources, missed setup by 0.508 ns after clock tree synthesis and by 1.365 ns after global route, and hold by 1.275 ns at the pulse windows, and was in detailed routing when this was written; `mrl_acq` missed setup by 2.628 ns after clock tree synthesis; `make pnr` as a whole not run (all listed) | `make pnr UNIT=<unit>` |
 
 The test, formal, mutant and CI rows come from one run of `taskset -c 0,1 bash .ci/run` on this
 release's RTL, benches and proofs on 21 December 2026, before the document commits. This release
@@ -216,9 +216,11 @@ handshake and RAM wrappers in `rtl/common`.
 
 ### Measured results
 
-Each figure below comes from the make target named beside it. The synthesis figure was measured on
-3 January 2027 on this release's sources, the others on 21 December 2026 on the sources of that day,
-whose tests pass on this release's sources. A target is the requirements' or the plan's figure, as named.
+Each figure below comes from the make target named beside it. The synthesis figure and the rows of
+`tts.reset_held_write`, `tts_dmtd.restart_in_flight` and the servo step were measured on this
+release's sources, the planted-fault and proof rows in the CI run named under the baseband's
+results, and the others on 21 December 2026 on the sources of that day, whose tests pass on this
+release's sources. A target is the requirements' or the plan's figure, as named.
 
 | Check | Target | Measured | Make target |
 |---|---|---|---|
@@ -237,10 +239,12 @@ whose tests pass on this release's sources. A target is the requirements' or the
 | Holdover (T2) | entry on faults of the selected source only, exit after R updates | every fault of the DDMTD source with exit after R results, pulse mode with the reference and helper clocks stopped and pulses removed and restored, the pulse and firmware updates checked against the servo model (`tts.hold_dmtd`, `tts.hold_pulse`, `tts.hold_firmware`) | `make test-tts` |
 | Registers and interrupts | as specified | reset values, read-back, refusals, wide reads, FIFO, all 14 interrupt sources (`tts.reg_*`, `tts.fifo`, `tts.interrupts`) | `make test-tts` |
 | Each reset alone in mid-traffic | as specified, first access after it served | core, helper and reference resets (`tts.reset_core`, `tts.reset_helper`, `tts.reset_ref`) | `make test-tts` |
+| Writes held across a core reset | refused values refused in the first cycle after the reset, the register unchanged | 49 writes to every region, 29 of them refused, each held across core resets of 1 to 6 cycles with its setup phase in the cycle before the reset and in each reset cycle, 1,323 writes in all, `o_pslverr` and the register read back checked (`tts.reset_held_write`) | `make test-tts` |
 | Core reset as a DDMTD run starts | first access served, no result while disabled, no assertion fired | core resets 0 to 7 cycles after an enable while the helper starts its run, then a new run after the next enable (`tts_dmtd.reset_core_start`) | `make test-tts_dmtd` |
+| Enable, disable and enable in back-to-back transfers | no loss counted, no `REF_LOST`, a new run within two beats | 396 trials at `GLITCH` of 1 with both beats in phase, first write at every offset from 16 cycles before to 16 after a local beat edge, gaps of 0 to 2 idle cycles, random helper phases and reference delays of 2 to 5 ps (`tts_dmtd.restart_in_flight`) | `make test-tts_dmtd` |
 | New DDMTD fields written right after a disable | every write accepted, no result of a withdrawn run, no assertion fired | new fields two cycles after a disable that follows an enable by two cycles, and after a disable, an enable and a disable 12, 14 and 18 cycles after an enable, each at 40 helper phases over a whole helper cycle; a new run on the new fields checked against the model in every fifth round (`tts_dmtd.fields_after_disable`) | `make test-tts_dmtd` |
 | Servo step against second-length writes | step on the specified cycle, a write in the strobe cycle refused, the range test on the S of the strobe cycle | steps in the firmware and pulse modes with T(p+2) checked each cycle, `TOD_SECOND` writes completing 4 cycles before to 4 after the strobe (only the strobe cycle refused), steps at and beside the range limit with S changed just before, and commit steps and sets in the strobe cycle (`tts.servo_step`, `tts.step_second_write`, `tts.step_second_range`, `tts.step_commit`) | `make test-tts` |
 | Servo against a floating-point filter | within the bound derived from the loop | worst 0.90 against 5.91 (2^-16 cycle), same settling (`tts_servo.response_dmtd`); every output bit-exact to the fixed-point model (`tts_servo.exact_*`) | `make test-tts_servo` |
 | Proofs | pass | handshake across either reset (PDR), timestamp FIFO (k-induction), time-of-day step and its carry-save sums (k-induction) | `make formal` |
 | Planted faults | every one killed | 10 of 10 rows of the core killed | `make mutants` |
-| Synthesis, slow corner, 125 MHz | no negative slack | 59,546 cells, 5,633 flops, five SRAM macros, 1.01 mm²; setup met after buffering, worst 0.196 ns at the pulse windows, with ideal clocks that leave their clock latencies to the layout (listed); the other endpoint under the 0.8 ns margin is `o_pslverr` at 0.662 ns from `i_rst_n`, and no path runs from `i_pwdata` to `o_pslverr` | `make synth-tts` |
+| Synthesis, slow corner, 125 MHz | no negative slack | 60,360 cells, 5,638 flops, five SRAM macros, 1.02 mm²; setup met after buffering, worst 0.196 ns at the pulse windows, with ideal clocks that leave their clock latencies to the layout (listed); `o_pslverr` 0.93 ns from `i_rst_n`, and no path runs from `i_pwdata` to `o_pslverr` | `make synth-tts` |
