@@ -389,6 +389,30 @@ fixed at its cause unless the last column says it is open.
      - high
      - The pick indexes with an unsigned channel value. No other signed index can go negative.
      - ``ffe_pick.order_all``, ``ffe_pick.single``, ``ffe_pick.wrap``, ``ffe_pick.handover``
+   * - A write to the time-transfer core whose access phase a core reset held for more than one
+       cycle was judged from region flops loaded only in the setup cycle. By the completing cycle
+       they held 0, so values that the specification refuses (``SERVO_COUNTS`` with ``LOCK`` 0,
+       ``TOD_SECOND`` below 1000, a ``TS_CTRL`` threshold of 0, ``SERVO_CTRL`` source 3) were
+       accepted.
+     - medium
+     - The slave shows the transfer to the addressed region in every cycle of its setup and access
+       phases, because APB4 holds the address and data until the transfer completes. Each region's
+       refusal flop then holds the judgement of the completing write. The proof environment of the
+       time of day holds the access phase across a reset.
+     - ``tts.reset_held_write``, formal jobs ``tod_sums`` and ``tod_step``
+   * - An enable, a disable and an enable of the DDMTD in back-to-back transfers, with ``GLITCH`` of 1
+       and the first write about 7 cycles before a local beat edge, raised ``REF_LOST`` and counted
+       a loss at the start of the new run, which the specification forbids. The helper had already
+       taken the withdrawn request and ran it for about two helper cycles. The core raised its new
+       request before the running level of that run came back, took the level as the start of the
+       new run, and counted the rise of the lost flag when the helper restarted with cleared beats.
+     - medium
+     - The core trusts a stopped helper only 16 core cycles after it withdraws a request or leaves
+       reset, which is longer than the round trip of about four helper and three core cycles. An
+       enable within that time starts its run up to 16 cycles later. Assertions check that every
+       withdrawal loads the guard and that a request is raised only with both synchronizers and the
+       helper idle.
+     - ``tts_dmtd.restart_in_flight``
 
 Time-transfer and servo core
 ----------------------------

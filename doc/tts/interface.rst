@@ -325,6 +325,13 @@ takes no result until the run has started, so a result in flight when ``ENABLE``
 by the core reset) is dropped whole, even when ``ENABLE`` rises again before the helper domain has
 seen it fall. In that case the new run starts once the helper domain has stopped.
 
+A request that is withdrawn soon after it was raised can still start a short run in the helper
+domain, and the running level of that run reaches the core a few cycles after the withdrawal. To
+avoid taking that level as the start of the next run, the core trusts a stopped helper domain only
+from 16 core cycles after a disable has withdrawn its request, or after the core reset has ended.
+When you enable the DDMTD within that time, the run starts up to 16 cycles later than it otherwise
+would.
+
 Sampling and edges
 ------------------
 

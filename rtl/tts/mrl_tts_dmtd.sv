@@ -411,6 +411,26 @@ module mrl_tts_dmtd
   a_run_after_stop :
   assert property (p_run_after_stop);
 
+  // A withdrawn request loads the guard
+  property p_guard_on_withdrawal;
+    @(posedge i_clk) disable iff (!i_rst_n) $fell(
+        run_r
+    ) |-> guard_r == GUARD_W'(GUARD);
+  endproperty
+  a_guard_on_withdrawal :
+  assert property (p_guard_on_withdrawal);
+
+  // A request is raised only when nothing of a withdrawn run is left in either direction
+  // The request synchronizer and the running level belong to the helper domain and are sampled here
+  // on the core clock. None of them should change near a raise, so the sampling edge does not
+  // matter.
+  property p_run_after_round_trip;
+    @(posedge i_clk) disable iff (!i_rst_n) run_nxt && !run_r |->
+        u_run_sync.stage_r == '0 && !running_r && u_running_sync.stage_r == '0;
+  endproperty
+  a_run_after_round_trip :
+  assert property (p_run_after_round_trip);
+
   // Results are taken only during a run that was asked for
   property p_started_in_run;
     @(posedge i_clk) disable iff (!i_rst_n) started_r |-> run_r;

@@ -53,12 +53,12 @@ Runs
 ----
 
 The core and the helper agree on every run with a four-phase handshake of two levels. The core raises
-its run request one cycle after ``ENABLE`` rises, but only once it has seen the helper stopped, and
-drops it in the cycle after ``ENABLE`` falls. The helper takes the request through an ``mrl_sync``
-and starts running when the request is up and its side of the result handshake is idle, with no
-request or acknowledge up. It stops as soon as it sees the request low. Its running level returns to
-the core through an ``mrl_sync`` whose reset value is 1, so after a core reset the core waits until it
-has really seen the helper stopped.
+its run request one cycle after ``ENABLE`` rises, but only once it has seen the helper stopped and
+its guard, described below, has run out. It drops the request in the cycle after ``ENABLE`` falls.
+The helper takes the request through an ``mrl_sync`` and starts running when the request is up and
+its side of the result handshake is idle, with no request or acknowledge up. It stops as soon as it
+sees the request low. Its running level returns to the core through an ``mrl_sync`` whose reset
+value is 1, so after a core reset the core waits until it has really seen the helper stopped.
 
 The run has started, for the core, once it sees the helper running while its own request is still up
 and ``ENABLE`` is 1. Only then does the core take results and show the helper's flags. Every helper
@@ -71,15 +71,22 @@ open in the result handshake. The helper does not run again until that transfer 
 core does not take results until the helper runs, so the core acknowledges that result without
 taking it. For the same reason the lost flag that the stop raises is high before the new run starts,
 so it is never counted, and the mismatch and range flags have been cleared by the time they are shown
-again. The cost is a start that is a few cycles slower, and the DDMTD cannot start again while the
-helper clock is stopped.
+again. The DDMTD cannot start again while the helper clock is stopped.
 
-The hold works only once the core has seen the helper run. When the enable, the disable and the
-second enable are each two cycles apart, the core can raise the second request before the running
-level of the withdrawn run reaches it, and then takes that level as the start of the new run. The
-helper still stops for at least one helper cycle and starts the new run afresh, and the withdrawn
-run is too short to form a result. With ``GLITCH`` of 1, both beats can rise inside the withdrawn
-run, so the lost flag falls for a cycle and rises again, and the core counts a loss.
+The hold alone is not enough when a request is withdrawn a few cycles after it was raised. The
+request can already sit in the helper's synchronizer, and the helper then runs the withdrawn request
+for a helper cycle or two. That running level reaches the core up to about four helper cycles and
+three core cycles after the withdrawal. In the helper the request passes two synchronizer flops with
+up to a cycle of phase and then ``running_r``, and in the core the level passes two synchronizer
+flops with up to a cycle of phase. A core that saw the helper stopped before the level arrived would
+raise its next request and take the level as the start of the new run. With ``GLITCH`` of 1 both
+beats can rise inside such a short run, and the restart of the beats would then count as a loss.
+
+The core therefore keeps a guard counter, ``guard_r``. It is loaded with ``GUARD`` = 16 when the core
+withdraws a request and during a core reset, counts down every cycle, and the core raises a request
+only when the counter reads 0 and the helper is seen stopped. With all clocks near 125 MHz the round
+trip is about seven core cycles, so 16 leaves a wide margin. The cost is that an enable within 16
+cycles of a disable or of the end of a core reset starts its run up to 16 cycles later.
 
 Beats
 -----
@@ -355,6 +362,10 @@ Property                     Meaning
                              of a judged run
 ``p_fields_copied``          the copy at the start of a judged run holds the fields of its request
 ``p_run_after_stop``         the core raises its run request only after it has seen the helper stopped
+                             and the guard has run out
+``p_guard_on_withdrawal``    a withdrawn run request loads the guard with 16
+``p_run_after_round_trip``   when the core raises its run request, the request synchronizer, the
+                             helper's running level and the running synchronizer are all low
 ``p_started_in_run``         the run has started only while the core requests it
 ``p_running_after_idle``     the helper starts running only with an idle result handshake
 ``p_fields_stable``          the register fields never change while enabled
@@ -369,6 +380,9 @@ Property                     Meaning
 
 ``p_lost_after_silence`` is not checked in the first cycle after a reset or a disable of the beat,
 because both raise the lost flag.
+
+``p_run_after_round_trip`` reads the helper's request synchronizer and running level on the core
+clock, so it checks the round trip at the clocks of each test rather than for every clock ratio.
 
 The field checks judge a run when one unbroken run request is up at its start edge and at the helper
 edge before it. The checker numbers the core's requests, keeps the fields of each, and reads the
