@@ -397,9 +397,8 @@ fixed at its cause unless the last column says it is open.
      - medium
      - The slave shows the transfer to the addressed region in every cycle of its setup and access
        phases, because APB4 holds the address and data until the transfer completes. Each region's
-       refusal flop then holds the judgement of the completing write. The proof environment of the
-       time of day holds the access phase across a reset.
-     - ``tts.reset_held_write``, formal jobs ``tod_sums`` and ``tod_step``
+       refusal flop then holds the judgement of the completing write.
+     - ``tts.reset_held_write``
    * - An enable, a disable and an enable of the DDMTD in back-to-back transfers, with ``GLITCH`` of 1
        and the first write about 7 cycles before a local beat edge, raised ``REF_LOST`` and counted
        a loss at the start of the new run, which the specification forbids. The helper had already

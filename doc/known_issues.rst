@@ -438,7 +438,10 @@ Weaknesses and untested paths
        which the slave assumes (``p_held_from_setup``) and which the benches follow. The servo unit
        bench takes three cycles per access, which merges two cases of its cancel test. The stamp
        region's read data is no longer zero outside reads; the slave uses it only for accepted
-       reads.
+       reads. The proof environment of the time of day and the unit benches of the four regions still
+       drive the region's transfer view in the setup cycle only, as the slave did before, so an
+       access phase held across a core reset is covered by ``tts.reset_held_write`` at the top level
+       alone and not by the ``tod_step`` and ``tod_sums`` proofs.
    * - First synchronizer flop without reset
      - The first flop of every synchronizer samples its input during reset. A bench that leaves a
        synchronized input unknown during reset sees the unknown one cycle earlier than before.

@@ -28,13 +28,15 @@ its side effect at the end of that cycle only when it does not refuse. The strob
 region stay low, and all strobes are low while ``i_rst_n`` is low. A write with ``i_pstrb`` other
 than ``4'b1111`` never reaches a region, so a region needs no strobe logic of its own.
 
-Each region also sees the setup phase on a second struct of the same type. In a setup cycle
-(``i_psel`` high, ``i_penable`` low) whose address falls in the region, ``write`` or ``read`` is high
-with the word address from ``i_paddr`` and the data on ``i_pwdata``. Because APB4 holds the write
-data from the setup phase to the end of the access, the region judges every rule that depends only
-on the address and the written value in the setup cycle and registers the result. In the access
-cycle it adds the rules that depend on its state, which it judges from flops only. The setup view
-is not gated with ``i_rst_n``, for the same reason as the address flops below.
+Each region also sees the transfer on the bus on a second struct of the same type. In every cycle
+of a transfer whose address falls in the region, from its setup phase until it completes, ``write``
+or ``read`` is high with the word address from ``i_paddr`` and the data on ``i_pwdata``. Because
+APB4 holds the address and write data until the transfer completes, the region judges every rule
+that depends only on the address and the written value in every cycle and registers the result, so
+in the completing cycle the flop holds the judgement of that write. This also holds when a core
+reset stretches the access phase over several cycles. In the completing cycle the region adds the
+rules that depend on its state, which it judges from flops only. The transfer view is not gated with
+``i_rst_n``, for the same reason as the address flops below.
 
 APB timing
 ----------
@@ -50,7 +52,7 @@ Read                 1            answer registered in the first access cycle, `
 ==================== ============ =============================================================
 
 The address, direction and strobe flops have no reset. They load in every setup phase, also during
-reset, so a transfer whose setup phase falls in the last reset cycle completes normally after it.
+reset, so a transfer whose setup phase falls in reset completes normally after it.
 The strobe flop holds whether ``i_pstrb`` of a write differs from ``4'b1111``. A read
 wait flag marks the second access cycle, so the region sees the read exactly once. The read data
 register is loaded only in the first access cycle of a read that is not refused and is 0 in every

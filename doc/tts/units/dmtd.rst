@@ -262,14 +262,14 @@ Registers
 ``GLITCH`` of 0, or a change of any field while ``ENABLE`` is 1 either in the register or in the
 written value. ``K`` is bits 8:4 and ``M`` bits 15:12, because ``K`` of 16 needs five bits.
 
-The range tests and the compare of the written fields with the held ones are made in the setup
-cycle and registered, so the written value never reaches ``o_rsp.refused`` in the access cycle. The
-compare uses the fields that the access cycle will hold, which are the held ones or, when
-``i_rst_n`` is low in the setup cycle, the reset values. No write completes in a setup cycle, so
-nothing else can change them in between. In the access cycle only the registered results and
-``ENABLE`` are combined. The assertion ``p_value_judged_in_setup`` checks in every write of
-``DMTD_CTRL`` that the registered results equal the tests of the written value against the fields
-of the access cycle.
+The range tests and the compare of the written fields with the held ones are made a cycle ahead,
+in every cycle of the transfer, and registered, so the written value never reaches
+``o_rsp.refused`` in the completing cycle. The compare uses the fields that the next cycle will
+hold, which are the held ones or, when ``i_rst_n`` is low, the reset values. No write completes in
+the cycle before another write completes, so nothing else can change them in between. In the
+completing cycle only the registered results and ``ENABLE`` are combined. The assertion
+``p_value_judged_ahead`` checks in every write of ``DMTD_CTRL`` that the registered results equal
+the tests of the written value against the fields of the completing cycle.
 
 The latest result is the handshake's output register, so no copy is kept. It reads 0 until the first
 result after a core reset. A read of ``DMTD_AVERAGE_LO`` copies bits 47:32 of the latest average into
@@ -375,8 +375,8 @@ Property                     Meaning
 ``p_started_in_run``         the run has started only while the core requests it
 ``p_running_after_idle``     the helper starts running only with an idle result handshake
 ``p_fields_stable``          the register fields never change while enabled
-``p_value_judged_in_setup``  the control refusals registered in the setup phase equal the tests of the
-                             written value against the fields of the access cycle
+``p_value_judged_ahead``     the control refusals registered a cycle ahead equal the tests of the
+                             written value against the fields of the completing cycle
 ``p_fields_in_range``        the register fields stay in their ranges
 ``p_one_access``             the register port never writes and reads in one cycle
 ``p_data_stable``            the handshake's data holds while its request is up

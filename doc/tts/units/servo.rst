@@ -227,13 +227,13 @@ results from 0x348
 ``SERVO_FW_ERROR_HI``     ``SOURCE`` is not firmware, or an update is in flight or about to start
 ========================= =========================================================================
 
-The tests of the written value alone (``SOURCE`` of 3 and the two counts) are made in the setup
-cycle and registered, and so is the compare of the written ``SOURCE`` and ``ACTUATOR`` with the held
-ones. That compare uses the values of the access cycle, which are the held ones or, when
-``i_rst_n`` is low in the setup cycle, the reset values, because no write completes in a setup
-cycle. ``RUN``, the state and the firmware conditions are judged in the access cycle from flops.
-``a_value_judged_in_setup`` checks in every write that the registered results equal the tests of
-the written value of the access cycle.
+The tests of the written value alone (``SOURCE`` of 3 and the two counts) are made a cycle ahead,
+in every cycle of the transfer, and registered, and so is the compare of the written ``SOURCE`` and
+``ACTUATOR`` with the held ones. That compare uses the values of the completing cycle, which are the
+held ones or, when ``i_rst_n`` is low, the reset values, because no write completes in the cycle
+before another write completes. ``RUN``, the state and the firmware conditions are judged in the
+completing cycle from flops. ``a_value_judged_ahead`` checks in every write that the registered
+results equal the tests of the written value of the completing cycle.
 
 Assertions
 ----------
@@ -248,8 +248,8 @@ Assertion                        Checks
 ``a_integ_limit``                J' after its limit step is within ``SERVO_INT_LIMIT``
 ``a_out_limit``                  the output after its limit step is within ``SERVO_OUT_LIMIT``
 ``a_latency`` (multiplier)       a product arrives two cycles after its operands
-``a_value_judged_in_setup``      the refusals registered in the setup phase equal those of the
-                                 written value in the access cycle
+``a_value_judged_ahead``         the refusals registered a cycle ahead equal those of the
+                                 written value in the completing cycle
 ``a_refused_changes_nothing``    a refused write leaves the control and counts unchanged
 ``a_mode_through_idle``          source and actuator are stable outside IDLE
 ``a_run_matches_state``          ``RUN`` reads 1 exactly when the state is not IDLE, except in the

@@ -255,8 +255,9 @@ Registers
 The region decodes bits 7:2 of the address. It answers in the cycle of the access with read data
 formed from the registers, the head of the FIFO and the holding registers, and with the refusal of an
 unknown address, of a write to a read-only register and of a threshold outside 1 to 16. The threshold
-test is made in the setup cycle and registered, and ``a_value_judged_in_setup`` checks that it equals
-the test of the written value in the access cycle. The refusal is formed from flops and gated with
+test is made a cycle ahead, in every cycle of the transfer, and registered, and
+``a_value_judged_ahead`` checks that it equals the test of the written value in the completing
+cycle. The refusal is formed from flops and gated with
 the strobes last. The read data is not gated with it, because it is 0 at an unknown address, and
 the APB slave takes read data only from an accepted read. Unused bits
 read as 0. A write of ``PULSE_CORR`` wins over the clear by a pulse in the same cycle.
@@ -391,7 +392,7 @@ Property                        Meaning
 ``a_hold_stable``
 ``a_refused_needs_access``      the region refuses only an access it is given
 ``a_one_access``                the register port never writes and reads in one cycle
-``a_value_judged_in_setup``     the threshold refusal registered in the setup phase equals the
-                                test of the written value in the access cycle
+``a_value_judged_ahead``        the threshold refusal registered a cycle ahead equals the
+                                test of the written value in the completing cycle
 ``a_threshold_range``           the threshold stays within 1 to 16
 =============================== =====================================================================

@@ -128,10 +128,10 @@ Registers
 even if one reached it. The refusals of the specification are formed from the address, the written
 value and the state of the current cycle, and a write or read side effect happens only when the
 access is not refused. The tests of the written value alone (a zero increment or pulse width, S out
-of range, an unknown commit or slew command) are made in the setup cycle from ``i_setup`` and
-registered, together with whether the slew command is a start. The access cycle adds the state
+of range, an unknown commit or slew command) are made a cycle ahead from ``i_setup``, in every
+cycle of the transfer, and registered, together with whether the slew command is a start. The access cycle adds the state
 tests below from flops only, so the written value never reaches ``o_rsp.refused`` in that cycle.
-``p_value_judged_in_setup`` checks in every write that the registered results equal the tests of the
+``p_value_judged_ahead`` checks in every write that the registered results equal the tests of the
 written value of the access cycle, and the ``tod_step`` proof holds the same assertion. The commit refusal compares the shadow nanoseconds with S and tests the slew
 remainder. The slew start refusal compares twice the rate with the increment, which avoids
 rounding of I/2. The ``TOD_SECOND`` refusal includes the servo step strobe of the same cycle.
@@ -230,8 +230,8 @@ Property                        Meaning
 ``p_addend_model``              the addend follows its formula with the clamp at zero
 ``p_jump_clear``                the step register is zero when nothing is pending
 ``p_servo_step_range``          a servo step lies within one second (input check)
-``p_value_judged_in_setup``     the value refusal registered in the setup phase equals the test of
-                                the written value in the access cycle
+``p_value_judged_ahead``        the value refusal registered a cycle ahead equals the test of
+                                the written value in the completing cycle
 ``p_pps_width``                 an edge loads the pulse counter with the width
 ``p_edge_only_when_low``        an edge only follows a low pulse
 ``p_settings_in_range``         S, the increment and the width stay in their accepted ranges
